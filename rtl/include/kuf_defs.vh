@@ -1,0 +1,200 @@
+// Keelung-UF shared widths, fields and encodings
+`ifndef KUF_DEFS_VH
+`define KUF_DEFS_VH
+
+// Array geometry
+`define KUF_ROWS            18
+`define KUF_SLOTS           8
+`define KUF_TILES           144
+`define KUF_LAYERS          34
+`define KUF_TILE_W          8
+`define KUF_ROW_W           5
+`define KUF_SLOT_W          3
+`define KUF_LAYER_W         6
+`define KUF_ID_W            13
+`define KUF_PORTS           6
+`define KUF_LINKS           4
+
+// Port indices (spatial ports name the data qubit between the plaquettes)
+`define KUF_PORT_NW         0
+`define KUF_PORT_NE         1
+`define KUF_PORT_SW         2
+`define KUF_PORT_SE         3
+`define KUF_PORT_UP         4
+`define KUF_PORT_DOWN       5
+
+// Port roles
+`define KUF_ROLE_W          2
+`define KUF_ROLE_OFF        2'd0
+`define KUF_ROLE_NEIGHBOUR  2'd1
+`define KUF_ROLE_BOUNDARY   2'd2
+
+// Code and data geometry
+`define KUF_DIST_W          5
+`define KUF_DIST_MIN        3
+`define KUF_DIST_MAX        17
+`define KUF_DATA_ROWS       17
+`define KUF_DATA_COLS       17
+`define KUF_DATA_BITS       289
+`define KUF_SMALL_DIST_MAX  9
+`define KUF_SMALL_ROWS      10
+`define KUF_SMALL_SLOTS     4
+`define KUF_SMALL_TILES     40
+`define KUF_SMALL_DATA      9
+`define KUF_SMALL_DATA_BITS 81
+
+// Vertex-layer word
+`define KUF_WORD_W          24
+`define KUF_W_ROOT_LSB      0
+`define KUF_W_ROOT_MSB      12
+`define KUF_W_HALF_LSB      13
+`define KUF_W_HALF_MSB      18
+`define KUF_W_DEFECT        19
+`define KUF_W_PARITY        20
+`define KUF_W_ERASURE       21
+`define KUF_W_BUSY          22
+`define KUF_W_BHALF         23
+
+// Link message
+`define KUF_MSG_W           22
+`define KUF_M_LAYER_LSB     0
+`define KUF_M_LAYER_MSB     5
+`define KUF_M_KIND_LSB      6
+`define KUF_M_KIND_MSB      7
+`define KUF_M_ROOT_LSB      8
+`define KUF_M_ROOT_MSB      20
+`define KUF_M_HALF          21
+`define KUF_KIND_W          2
+`define KUF_KIND_ROOT       2'd0
+`define KUF_KIND_GROW       2'd1
+`define KUF_KIND_ODD        2'd2
+
+// Phase commands
+`define KUF_CMD_W           3
+`define KUF_CMD_NOP         3'd0
+`define KUF_CMD_LOAD        3'd1
+`define KUF_CMD_MERGE       3'd2
+`define KUF_CMD_ODD         3'd3
+`define KUF_CMD_GROW        3'd4
+`define KUF_CMD_PEEL        3'd5
+
+// Access bus operations
+`define KUF_ACC_OP_W        2
+`define KUF_ACC_READ        2'd0
+`define KUF_ACC_MARK        2'd1
+`define KUF_ACC_READ_MARK   2'd2
+`define KUF_ACC_TOGGLE_PAR  2'd3
+
+// Min tree modes
+`define KUF_MIN_DEFECT      1'b0
+`define KUF_MIN_BOUNDARY    1'b1
+
+// Array pipeline depths (full-size array, fan-out 4 trees)
+`define KUF_CMD_DEPTH       4
+`define KUF_TILE_PIPE_DEPTH 3
+`define KUF_CPL_DEPTH       4
+`define KUF_ACC_DEPTH       4
+`define KUF_MIN_DEPTH       8
+`define KUF_TOKEN_DEPTH     4
+
+// Streams, windows and buffer
+`define KUF_STREAMS         4
+`define KUF_STREAM_W        2
+`define KUF_WIN_MIN         2
+`define KUF_WIN_MAX         34
+`define KUF_SEQ_W           32
+`define KUF_SLOTS_PER_STREAM 64
+`define KUF_SLOT_W          6
+`define KUF_BUF_ROWS        256
+`define KUF_BUF_ADDR_W      8
+`define KUF_BUF_DATA_W      256
+`define KUF_LARGE_ROWS_PER_ROUND 4
+`define KUF_SMALL_X_LSB     0
+`define KUF_SMALL_Z_LSB     40
+`define KUF_SMALL_E_LSB     80
+`define KUF_LARGE_ROW_X     2'd0
+`define KUF_LARGE_ROW_Z     2'd1
+`define KUF_LARGE_ROW_E0    2'd2
+`define KUF_LARGE_ROW_E1    2'd3
+`define KUF_EPOCHS          4
+`define KUF_EPOCH_W         2
+
+// Basis selection
+`define KUF_BASIS_W         2
+`define KUF_BASIS_X         2'd0
+`define KUF_BASIS_Z         2'd1
+`define KUF_BASIS_BOTH      2'd2
+
+// AXI widths
+`define KUF_AXIS_W          64
+`define KUF_AXIL_ADDR_W     12
+`define KUF_AXIL_DATA_W     32
+
+// Input packet
+`define KUF_IN_TUSER_W      1
+`define KUF_IN_FINAL        0
+
+// Output records
+`define KUF_OUT_TUSER_W     2
+`define KUF_OUT_U_BASIS     0
+`define KUF_OUT_U_KIND      1
+`define KUF_REC_MASK        1'b0
+`define KUF_REC_LOGICAL     1'b1
+`define KUF_MASK_BEATS_MAX  5
+
+// Register map
+`define KUF_REG_ID          12'h000
+`define KUF_REG_VERSION     12'h004
+`define KUF_REG_CTRL        12'h008
+`define KUF_REG_STATUS      12'h00c
+`define KUF_REG_IRQ_MASK    12'h010
+`define KUF_REG_CONFIG      12'h014
+`define KUF_REG_ACTIVE      12'h018
+`define KUF_REG_ROUND_PERIOD 12'h01c
+`define KUF_REG_WINDOWS     12'h020
+`define KUF_REG_CLUSTERS    12'h024
+`define KUF_REG_GROW_STEPS  12'h028
+`define KUF_REG_DROP_OVF    12'h02c
+`define KUF_REG_DROP_FRAME  12'h030
+`define KUF_REG_WORST_CYC   12'h034
+`define KUF_REG_WORST_WIN   12'h038
+`define KUF_REG_OBSERVABLES 12'h03c
+`define KUF_REG_STAGGER     12'h040
+`define KUF_REG_FRAME_SEL   12'h044
+`define KUF_REG_FRAME_DATA  12'h048
+
+`define KUF_ID_VALUE        32'h4b554631
+`define KUF_VERSION_VALUE   32'h00010000
+
+// CTRL fields
+`define KUF_CTRL_CLR_COUNTERS 0
+
+// STATUS fields (sticky bits are write-one-to-clear)
+`define KUF_ST_OVERFLOW     0
+`define KUF_ST_FRAMING      1
+`define KUF_ST_BAD_CONFIG   2
+`define KUF_ST_STICKY_W     3
+`define KUF_ST_PENDING      8
+`define KUF_ST_BUSY         9
+
+// CONFIG fields
+`define KUF_CFG_DIST_LSB    0
+`define KUF_CFG_DIST_MSB    4
+`define KUF_CFG_WIN_LSB     8
+`define KUF_CFG_WIN_MSB     13
+`define KUF_CFG_BASIS_LSB   16
+`define KUF_CFG_BASIS_MSB   17
+`define KUF_CFG_CODECAP     20
+`define KUF_CFG_ERASURE     21
+`define KUF_CFG_STREAMS_LSB 24
+`define KUF_CFG_STREAMS_MSB 25
+`define KUF_CFG_LOGICAL     28
+
+// FRAME_SEL fields
+`define KUF_FSEL_WORD_LSB   0
+`define KUF_FSEL_WORD_MSB   3
+`define KUF_FSEL_PAULI      8
+`define KUF_FSEL_STREAM_LSB 12
+`define KUF_FSEL_STREAM_MSB 13
+
+`endif
