@@ -227,3 +227,27 @@ Register block
 and the counters, and drives ``irq``. Counters take pulses from the units
 above (windows, clusters, growth steps, overflow drops, framing drops) and the
 decode length with each window pulse.
+
+Wrappers
+--------
+
+``kuf_ram_sp`` is the only RAM: parameters ``DEPTH`` and ``WIDTH``, ports
+``clk``, ``ce``, ``we``, ``addr``, ``wdata`` and ``rdata``. A read returns
+the addressed word on ``rdata`` the cycle after ``ce`` with ``we`` low, and
+``rdata`` holds until the next read. A write with ``ce`` and ``we`` high
+leaves ``rdata`` unchanged. There is no write mask. Arrays over 4,096 bits map
+to ASAP7 fakeram macros when ``KUF_ASAP7_MACROS`` is defined and to the
+simulation model otherwise.
+
+``kuf_clock_gate`` is the only clock gate: ports ``clk``, ``enable``,
+``test_enable`` and ``gclk``. The gated clock is high only in cycles whose
+``enable`` was high before the rising edge.
+
+Files and builds
+----------------
+
+RTL lives under ``rtl/<group>/`` with one module per file and a file list
+``rtl/<name>.f`` per shipped build, paths relative to the repository root.
+Bound checkers live in ``rtl/checkers/`` and are listed in
+``rtl/checkers.f``. Each testbench owns ``dv/<name>/`` with a make fragment
+``dv/<name>/unit.mk`` and builds only under ``build/<name>/``.

@@ -1,0 +1,33 @@
+# Keelung-UF build and test entry points
+
+ROOT       := $(abspath .)
+BUILD      := $(ROOT)/build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+CXXFLAGS_DV := -O2 -std=c++17
+JOBS       ?= $(shell nproc)
+
+# Shipped builds checked by lint: file list and top module
+LINT_BUILDS :=
+
+# Unit and top-level tests add themselves here
+TEST_TARGETS :=
+
+-include $(sort $(wildcard dv/*/unit.mk))
+-include tools/tools.mk
+
+.PHONY: all lint test elab model clean
+all: lint test
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/waivers.vlt -f rtl/$*.f --top-module $(LINT_TOP_$*)
+	$(SLANG) -q -Irtl/include -f rtl/$*.f --top $(LINT_TOP_$*)
+
+test: $(TEST_TARGETS)
+	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
+
+clean:
+	rm -rf $(BUILD)
