@@ -16,14 +16,20 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/*/unit.mk))
 -include tools/tools.mk
 
-.PHONY: all lint test elab model clean
+.PHONY: all ci lint test elab model clean
 all: lint test
+
+# What CI runs, in this order
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/waivers.vlt -f rtl/$*.f --top-module $(LINT_TOP_$*)
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/waivers.vlt -f rtl/$*.f --top-module $(LINT_TOP_$*)
 	$(SLANG) -q -Irtl/include -f rtl/$*.f --top $(LINT_TOP_$*)
 
 test: $(TEST_TARGETS)
