@@ -16,5 +16,5 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(GATESYN) >/dev/null || { echo "elab: synthesis tool not found"; exit 1; }
 	$(GATESYN) lint --top $(LINT_TOP_$*) --rules chip --no-latches --blackbox kuf_clock_gate \
-	  --include rtl/include -f rtl/$*.f > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	  -I rtl/include -f rtl/$*.f > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
