@@ -104,7 +104,7 @@
 `define KUF_WIN_MAX         34
 `define KUF_SEQ_W           32
 `define KUF_SLOTS_PER_STREAM 64
-`define KUF_SLOT_W          6
+`define KUF_ROUND_SLOT_W    6
 `define KUF_BUF_ROWS        256
 `define KUF_BUF_ADDR_W      8
 `define KUF_BUF_DATA_W      256
