@@ -1,0 +1,597 @@
+// Register block testbench with its own model of the register map
+#include "Vkuf_csr.h"
+#include "verilated.h"
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+
+namespace {
+
+// Register map, typed in from the interface document
+constexpr uint32_t kId = 0x000, kVersion = 0x004, kCtrl = 0x008, kStatus = 0x00c,
+                   kIrqMask = 0x010, kConfig = 0x014, kActive = 0x018, kRoundPeriod = 0x01c,
+                   kWindows = 0x020, kClusters = 0x024, kGrowSteps = 0x028, kDropOvf = 0x02c,
+                   kDropFrame = 0x030, kWorstCyc = 0x034, kWorstWin = 0x038,
+                   kObservables = 0x03c, kStagger = 0x040, kFrameSel = 0x044, kFrameData = 0x048;
+constexpr uint32_t kConfigReset = 0x00022211;
+constexpr uint32_t kConfigFields = 0x1f | (0x3f << 8) | (3 << 16) | (1 << 20) | (1 << 21) |
+                                   (3 << 24) | (1 << 28);
+constexpr int kWatchdog = 100000;
+
+uint64_t cycle = 0;
+int failures = 0;
+
+#define CHECK(cond, ...)                                                       \
+  do {                                                                         \
+    if (!(cond)) {                                                             \
+      ++failures;                                                              \
+      if (failures <= 20) {                                                    \
+        std::printf("FAIL cycle %llu line %d: ", (unsigned long long)cycle,    \
+                    __LINE__);                                                 \
+        std::printf(__VA_ARGS__);                                              \
+        std::printf("\n");                                                     \
+      }                                                                        \
+    }                                                                          \
+  } while (0)
+
+int field(uint32_t set, int lsb, int width) { return (set >> lsb) & ((1u << width) - 1); }
+int distance_of(uint32_t set) { return field(set, 0, 5); }
+int window_of(uint32_t set) { return field(set, 8, 6); }
+int basis_of(uint32_t set) { return field(set, 16, 2); }
+int streams_of(uint32_t set) { return field(set, 24, 2); }
+bool erasure_of(uint32_t set) { return (set >> 21) & 1; }
+
+bool config_valid(uint32_t set) {
+  int d = distance_of(set), w = window_of(set);
+  if (d % 2 == 0 || d < 3 || d > 17) return false;
+  if (w % 2 != 0 || w < 2 || w > 34) return false;
+  if (basis_of(set) == 3) return false;
+  if (streams_of(set) > 0 && d > 9) return false;
+  return true;
+}
+
+uint32_t frame_word(int stream, int pauli, int word) {
+  uint32_t x = 0x9e3779b9u * (stream * 64 + pauli * 16 + word + 1);
+  return x ^ (x >> 13);
+}
+
+struct Model {
+  uint32_t config = kConfigReset;
+  uint32_t pending = kConfigReset;
+  bool pend_valid = false;
+  int epoch = 0;
+  std::array<uint32_t, 4> table{kConfigReset, kConfigReset, kConfigReset, kConfigReset};
+  uint32_t sticky = 0, mask = 0, period = 575;
+  int sel_word = 0, sel_pauli = 0, sel_stream = 0;
+  uint32_t windows = 0, clusters = 0, grow = 0, ovf = 0, frame = 0, worst_cyc = 0, worst_win = 0;
+};
+
+struct Events {
+  bool overflow = false, framing = false, window = false, grow = false, cluster = false;
+  uint32_t cycles = 0;
+  bool fmt_switch = false;
+};
+
+class Bench {
+ public:
+  Bench(Vkuf_csr* top, uint32_t seed) : top_(top), rng_(seed) {}
+  int run();
+
+ private:
+  Vkuf_csr* top_;
+  std::mt19937 rng_;
+  Model m_;
+  Events ev_;
+
+  // Master state
+  struct Write {
+    uint32_t addr, data;
+  };
+  std::deque<Write> write_queue_;
+  std::deque<uint32_t> read_queue_;
+  bool aw_valid_ = false, w_valid_ = false, ar_valid_ = false;
+  Write aw_{}, w_{};
+  uint32_t ar_addr_ = 0;
+  int aw_delay_ = 0, w_delay_ = 0;
+  std::deque<uint32_t> aw_taken_, w_taken_;
+  std::deque<uint32_t> expected_reads_;
+  std::deque<uint32_t> read_addrs_;
+  bool bready_ = true, rready_ = true;
+  int writes_done_ = 0, reads_done_ = 0, refused_ = 0, switches_ = 0;
+  int pair_wait_ = 0;
+  bool first_after_reset_ = false;
+
+  // Ports driven this cycle
+  uint32_t in_use_ = 0;
+  uint32_t observables_ = 0, stagger_ = 0;
+  bool busy_ = false;
+  uint32_t frame_data_ = 0;
+  int prev_sel_stream_ = 0, prev_sel_pauli_ = 0, prev_sel_word_ = 0;
+  int model_prev_word_ = 0, model_prev_pauli_ = 0, model_prev_stream_ = 0;
+
+  // Knobs
+  double p_event_ = 0.1;
+  double p_switch_ = 0.05;
+  double p_ready_ = 0.8;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
+
+  uint32_t expected_read(uint32_t addr) const;
+  void drive();
+  void step();
+  void apply(bool write, uint32_t addr, uint32_t data);
+  void reset(int cycles, bool check_first);
+  void idle_until_quiet();
+  void write(uint32_t addr, uint32_t data) { write_queue_.push_back({addr, data}); }
+  void read(uint32_t addr) { read_queue_.push_back(addr); }
+  uint32_t random_config();
+  void check_outputs();
+};
+
+uint32_t Bench::expected_read(uint32_t addr) const {
+  switch (addr) {
+    case kId: return 0x4b554631u;
+    case kVersion: return 0x00010000u;
+    case kCtrl: return 0;
+    case kStatus: return m_.sticky | (m_.pend_valid ? 1u << 8 : 0) | (busy_ ? 1u << 9 : 0);
+    case kIrqMask: return m_.mask;
+    case kConfig: return m_.config;
+    case kActive: return m_.table[m_.epoch];
+    case kRoundPeriod: return m_.period;
+    case kWindows: return m_.windows;
+    case kClusters: return m_.clusters;
+    case kGrowSteps: return m_.grow;
+    case kDropOvf: return m_.ovf;
+    case kDropFrame: return m_.frame;
+    case kWorstCyc: return m_.worst_cyc;
+    case kWorstWin: return m_.worst_win;
+    case kObservables: return observables_;
+    case kStagger: return stagger_;
+    case kFrameSel: return m_.sel_word | (m_.sel_pauli << 8) | (m_.sel_stream << 12);
+    case kFrameData:
+      // The frame port answers one cycle after the selection it was given.
+      return frame_word(model_prev_stream_, model_prev_pauli_, model_prev_word_);
+    default: return 0;
+  }
+}
+
+// Model update for one clock edge
+void Bench::apply(bool write, uint32_t addr, uint32_t data) {
+  uint32_t clear = 0;
+  bool bad = false;
+  bool clear_counters = false;
+  if (ev_.fmt_switch) {
+    m_.epoch = (m_.epoch + 1) % 4;
+    m_.table[m_.epoch] = m_.pending;
+    m_.pend_valid = false;
+    switches_++;
+  }
+  if (write) {
+    switch (addr) {
+      case kConfig: {
+        uint32_t set = data & kConfigFields;
+        if (!config_valid(set)) {
+          bad = true;
+          refused_++;
+        } else {
+          m_.config = set;
+          uint32_t base = m_.table[m_.epoch];
+          bool differs = distance_of(set) != distance_of(base) ||
+                         erasure_of(set) != erasure_of(base) ||
+                         streams_of(set) != streams_of(base);
+          if (differs) {
+            m_.pending = set;
+            m_.pend_valid = true;
+          } else {
+            m_.table[m_.epoch] = set;
+            m_.pend_valid = false;
+          }
+        }
+        break;
+      }
+      case kStatus: clear = data & 7; break;
+      case kIrqMask: m_.mask = data & 7; break;
+      case kCtrl: clear_counters = data & 1; break;
+      case kRoundPeriod: m_.period = data & 0xffff; break;
+      case kFrameSel:
+        m_.sel_word = data & 15;
+        m_.sel_pauli = (data >> 8) & 1;
+        m_.sel_stream = (data >> 12) & 3;
+        break;
+      default: break;
+    }
+  }
+  m_.sticky = (m_.sticky & ~clear) | (ev_.overflow ? 1 : 0) | (ev_.framing ? 2 : 0) | (bad ? 4 : 0);
+  if (clear_counters) {
+    m_.windows = m_.clusters = m_.grow = m_.ovf = m_.frame = m_.worst_cyc = m_.worst_win = 0;
+  } else {
+    if (ev_.window) {
+      m_.windows++;
+      if (ev_.cycles > m_.worst_cyc) {
+        m_.worst_cyc = ev_.cycles;
+        m_.worst_win = m_.windows;
+      }
+    }
+    m_.clusters += ev_.cluster;
+    m_.grow += ev_.grow;
+    m_.ovf += ev_.overflow;
+    m_.frame += ev_.framing;
+  }
+}
+
+uint32_t Bench::random_config() {
+  static const int distances[] = {3, 5, 7, 9, 11, 13, 15, 17};
+  uint32_t d = distances[pick(8)];
+  uint32_t w = 2 * (1 + pick(17));
+  uint32_t basis = pick(3);
+  uint32_t streams = d > 9 ? 0 : pick(4);
+  uint32_t set = d | (w << 8) | (basis << 16) | (pick(2) << 20) | (pick(2) << 21) |
+                 (streams << 24) | (pick(2) << 28);
+  // Sometimes keep the active format so that the set lands in place.
+  if (uniform() < 0.4) {
+    uint32_t active = m_.table[m_.epoch];
+    set = (set & ~(0x1fu | (1u << 21) | (3u << 24))) | (active & (0x1fu | (1u << 21) | (3u << 24)));
+  }
+  // Noise in unused bits must be ignored.
+  if (uniform() < 0.3) set |= rng_() & ~kConfigFields;
+  // Sometimes break a rule.
+  if (uniform() < 0.2) {
+    switch (pick(6)) {
+      case 0: set = (set & ~0x1fu) | (2 * pick(9)); break;             // even distance
+      case 1: set = (set & ~0x1fu) | (19 + 2 * pick(6)); break;        // distance above 17
+      case 2: set = (set & ~0x1fu) | 1; break;                         // distance 1
+      case 3: set = (set & ~(0x3fu << 8)) | ((1 + 2 * pick(32)) << 8); break;  // odd window
+      case 4: set = (set & ~(0x3fu << 8)) | ((pick(2) ? 0 : 36 + 2 * pick(14)) << 8); break;
+      default: set = (set & ~(3u << 16)) | (3u << 16); break;          // basis 3
+    }
+  }
+  return set;
+}
+
+void Bench::drive() {
+  // Write channels, address and data in either order
+  if (!aw_valid_ && !w_valid_ && aw_taken_.size() == w_taken_.size() && !write_queue_.empty() &&
+      aw_delay_ == 0 && w_delay_ == 0) {
+    Write next = write_queue_.front();
+    write_queue_.pop_front();
+    aw_ = next;
+    w_ = next;
+    aw_delay_ = 1 + pick(3);
+    w_delay_ = 1 + pick(3);
+  }
+  if (first_after_reset_) {
+    aw_delay_ = w_delay_ = 1;
+    if (!read_queue_.empty()) {
+      ar_valid_ = true;
+      ar_addr_ = read_queue_.front();
+      read_queue_.pop_front();
+    }
+  }
+  if (aw_delay_ > 0 && --aw_delay_ == 0) aw_valid_ = true;
+  if (w_delay_ > 0 && --w_delay_ == 0) w_valid_ = true;
+  top_->s_axil_awvalid = aw_valid_;
+  top_->s_axil_awaddr = aw_valid_ ? aw_.addr : rng_() & 0xfff;
+  top_->s_axil_wvalid = w_valid_;
+  top_->s_axil_wdata = w_valid_ ? w_.data : rng_();
+  top_->s_axil_wstrb = pick(16);
+  bready_ = uniform() < p_ready_;
+  top_->s_axil_bready = bready_;
+
+  if (!ar_valid_ && !read_queue_.empty() && uniform() < 0.7) {
+    ar_valid_ = true;
+    ar_addr_ = read_queue_.front();
+    read_queue_.pop_front();
+  }
+  top_->s_axil_arvalid = ar_valid_;
+  top_->s_axil_araddr = ar_valid_ ? ar_addr_ : rng_() & 0xfff;
+  rready_ = uniform() < p_ready_;
+  top_->s_axil_rready = rready_;
+
+  // Unit stand-ins
+  ev_ = Events();
+  ev_.overflow = uniform() < p_event_;
+  ev_.framing = uniform() < p_event_;
+  ev_.window = uniform() < p_event_;
+  ev_.cycles = uniform() < 0.05 ? 0xfffffff0u + pick(16) : pick(3000);
+  ev_.grow = uniform() < p_event_;
+  ev_.cluster = uniform() < p_event_;
+  if (uniform() < 0.05) in_use_ = rng_() & 15;
+  bool next_free = !((in_use_ >> ((m_.epoch + 1) % 4)) & 1);
+  // Aim some switches at the cycle in which a held write takes effect.
+  bool write_due = !aw_taken_.empty() && !w_taken_.empty() && !top_->s_axil_bvalid;
+  ev_.fmt_switch = m_.pend_valid && next_free && uniform() < (write_due ? 10 * p_switch_ : p_switch_);
+  if (uniform() < 0.1) observables_ = rng_() & 0xff;
+  if (uniform() < 0.1) stagger_ = rng_() & 0xffffff;
+  if (uniform() < 0.1) busy_ = !busy_;
+
+  top_->drop_overflow = ev_.overflow;
+  top_->drop_framing = ev_.framing;
+  top_->stat_window = ev_.window;
+  top_->stat_decode_cycles = ev_.cycles;
+  top_->stat_grow_step = ev_.grow;
+  top_->stat_cluster = ev_.cluster;
+  top_->fmt_switch = ev_.fmt_switch;
+  top_->epoch_in_use = in_use_;
+  top_->observables = observables_;
+  top_->stagger_k = stagger_;
+  top_->busy = busy_;
+  top_->epoch_sel = pick(4);
+  top_->frame_rd_data = frame_data_;
+}
+
+void Bench::check_outputs() {
+  uint32_t active = m_.table[m_.epoch];
+  CHECK(top_->fmt_distance == (uint32_t)distance_of(active) &&
+            top_->fmt_erasure == erasure_of(active) &&
+            top_->fmt_streams == (uint32_t)streams_of(active) && top_->fmt_epoch == (uint32_t)m_.epoch,
+        "format outputs %d %d %d epoch %d, expected %d %d %d epoch %d", top_->fmt_distance,
+        top_->fmt_erasure, top_->fmt_streams, top_->fmt_epoch, distance_of(active),
+        erasure_of(active), streams_of(active), m_.epoch);
+  CHECK(top_->newest_window == (uint32_t)window_of(active), "newest_window %d, expected %d",
+        top_->newest_window, window_of(active));
+  CHECK(top_->pend_valid == m_.pend_valid, "pend_valid %d, expected %d", top_->pend_valid,
+        m_.pend_valid);
+  if (m_.pend_valid) {
+    CHECK(top_->pend_distance == (uint32_t)distance_of(m_.pending) &&
+              top_->pend_erasure == erasure_of(m_.pending) &&
+              top_->pend_streams == (uint32_t)streams_of(m_.pending),
+          "pending set outputs");
+  }
+  CHECK(top_->epoch_free == !((in_use_ >> ((m_.epoch + 1) % 4)) & 1), "epoch_free");
+  uint32_t sel = m_.table[top_->epoch_sel];
+  CHECK(top_->epoch_distance == (uint32_t)distance_of(sel) &&
+            top_->epoch_window == (uint32_t)window_of(sel) &&
+            top_->epoch_basis == (uint32_t)basis_of(sel) &&
+            top_->epoch_codecap == ((sel >> 20) & 1) && top_->epoch_erasure == erasure_of(sel) &&
+            top_->epoch_logical == ((sel >> 28) & 1),
+        "epoch %d table entry", top_->epoch_sel);
+  CHECK(top_->round_period == (m_.period ? m_.period : 1), "round_period %u, expected %u",
+        top_->round_period, m_.period ? m_.period : 1);
+  CHECK(top_->frame_rd_stream == (uint32_t)m_.sel_stream &&
+            top_->frame_rd_pauli == (uint32_t)m_.sel_pauli &&
+            top_->frame_rd_word == (uint32_t)m_.sel_word,
+        "frame selection outputs");
+  CHECK(top_->irq == ((m_.sticky & m_.mask) != 0), "irq %d, sticky %x mask %x", top_->irq,
+        m_.sticky, m_.mask);
+  CHECK(top_->s_axil_bresp == 0 && top_->s_axil_rresp == 0, "response not OKAY");
+}
+
+void Bench::step() {
+  drive();
+  top_->clk = 0;
+  top_->eval();
+  check_outputs();
+  if (first_after_reset_) {
+    first_after_reset_ = false;
+    CHECK(aw_valid_ && w_valid_ && ar_valid_, "no transfer offered after reset");
+    CHECK(top_->s_axil_arready && top_->s_axil_awready && top_->s_axil_wready,
+          "not ready in the first cycle after reset");
+  }
+
+  // Handshakes at the coming edge
+  bool b_before = top_->s_axil_bvalid;
+  if (aw_valid_ && top_->s_axil_awready) {
+    aw_taken_.push_back(aw_.addr);
+    aw_valid_ = false;
+  }
+  if (w_valid_ && top_->s_axil_wready) {
+    w_taken_.push_back(w_.data);
+    w_valid_ = false;
+  }
+  if (top_->s_axil_bvalid && bready_) writes_done_++;
+  if (ar_valid_ && top_->s_axil_arready) {
+    expected_reads_.push_back(expected_read(ar_addr_));
+    read_addrs_.push_back(ar_addr_);
+    ar_valid_ = false;
+  }
+  if (top_->s_axil_rvalid && rready_) {
+    CHECK(!expected_reads_.empty(), "read data without a read");
+    if (!expected_reads_.empty()) {
+      CHECK(top_->s_axil_rdata == expected_reads_.front(), "read 0x%03x: 0x%08x, expected 0x%08x",
+            read_addrs_.front(), top_->s_axil_rdata, expected_reads_.front());
+      expected_reads_.pop_front();
+      read_addrs_.pop_front();
+      reads_done_++;
+    }
+  }
+  int sel_stream = top_->frame_rd_stream, sel_pauli = top_->frame_rd_pauli,
+      sel_word = top_->frame_rd_word;
+  int model_stream = m_.sel_stream, model_pauli = m_.sel_pauli, model_word = m_.sel_word;
+
+  top_->clk = 1;
+  top_->eval();
+  ++cycle;
+
+  // The write took effect at this edge when the response appears now.
+  bool executed = !b_before && top_->s_axil_bvalid;
+  uint32_t addr = 0, data = 0;
+  if (executed) {
+    CHECK(!aw_taken_.empty() && !w_taken_.empty(), "response without an accepted write");
+    if (!aw_taken_.empty() && !w_taken_.empty()) {
+      addr = aw_taken_.front();
+      data = w_taken_.front();
+      aw_taken_.pop_front();
+      w_taken_.pop_front();
+    }
+    pair_wait_ = 0;
+  } else if (!aw_taken_.empty() && !w_taken_.empty() && !b_before) {
+    CHECK(++pair_wait_ < 3, "accepted write not applied");
+  }
+  apply(executed, addr, data);
+
+  // Frame port stand-in: data one cycle after the selection
+  frame_data_ = frame_word(sel_stream, sel_pauli, sel_word);
+  model_prev_stream_ = model_stream;
+  model_prev_pauli_ = model_pauli;
+  model_prev_word_ = model_word;
+}
+
+void Bench::reset(int cycles, bool check_first) {
+  top_->rst_n = 0;
+  for (int i = 0; i < cycles; ++i) {
+    drive();
+    top_->s_axil_awvalid = 1;
+    top_->s_axil_wvalid = 1;
+    top_->s_axil_arvalid = 1;
+    top_->clk = 0;
+    top_->eval();
+    if (i > 0 || check_first) {
+      CHECK(!top_->s_axil_awready && !top_->s_axil_wready && !top_->s_axil_arready &&
+                !top_->s_axil_bvalid && !top_->s_axil_rvalid && !top_->irq,
+            "port active in reset");
+    }
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+  }
+  top_->rst_n = 1;
+  m_ = Model();
+  write_queue_.clear();
+  read_queue_.clear();
+  aw_valid_ = w_valid_ = ar_valid_ = false;
+  aw_delay_ = w_delay_ = 0;
+  aw_taken_.clear();
+  w_taken_.clear();
+  expected_reads_.clear();
+  read_addrs_.clear();
+  pair_wait_ = 0;
+  in_use_ = 0;
+  model_prev_stream_ = model_prev_pauli_ = model_prev_word_ = 0;
+}
+
+void Bench::idle_until_quiet() {
+  uint64_t start = cycle;
+  while (!write_queue_.empty() || !read_queue_.empty() || aw_valid_ || w_valid_ || ar_valid_ ||
+         aw_delay_ || w_delay_ || !aw_taken_.empty() || !expected_reads_.empty() ||
+         top_->s_axil_bvalid) {
+    if (cycle - start > kWatchdog) {
+      CHECK(false, "watchdog");
+      return;
+    }
+    step();
+  }
+}
+
+int Bench::run() {
+  static const uint32_t all_registers[] = {kId,       kVersion,   kCtrl,      kStatus,
+                                           kIrqMask,  kConfig,    kActive,    kRoundPeriod,
+                                           kWindows,  kClusters,  kGrowSteps, kDropOvf,
+                                           kDropFrame, kWorstCyc, kWorstWin,  kObservables,
+                                           kStagger,  kFrameSel,  kFrameData, 0x04c,
+                                           0x050,     0xffc,      0x001,      0x016};
+  reset(4, true);
+
+  // Reset values, with no events
+  p_event_ = 0.0;
+  p_switch_ = 0.0;
+  for (uint32_t addr : all_registers) read(addr);
+  idle_until_quiet();
+
+  // Every refused configuration leaves CONFIG and ACTIVE alone
+  static const uint32_t refused[] = {
+      0x00022210,  // distance 16
+      0x00022201,  // distance 1
+      0x00022213,  // distance 19
+      0x00022200,  // distance 0
+      0x00022111,  // window 33
+      0x00020011,  // window 0
+      0x00020111,  // window 1
+      0x00022411,  // window 36
+      0x00032211,  // basis 3
+      0x01022211,  // two streams at distance 17
+      0x0302120b,  // four streams at distance 11
+  };
+  write(kIrqMask, 4);
+  for (uint32_t set : refused) {
+    write(kConfig, set);
+    read(kConfig);
+    read(kActive);
+    read(kStatus);
+    write(kStatus, 4);
+    read(kStatus);
+  }
+  idle_until_quiet();
+  CHECK(refused_ == 11, "%d refusals counted by the model", refused_);
+
+  // Accepted edge cases: window 2 and 34, four streams at distance 9
+  write(kConfig, 0x03020209);
+  write(kConfig, 0x00002211);
+  write(kConfig, 0x10102203);
+  for (uint32_t addr : {kConfig, kActive, kStatus}) read(addr);
+  idle_until_quiet();
+
+  // Random traffic with events and format switches
+  p_event_ = 0.1;
+  p_switch_ = 0.05;
+  static const uint32_t writable[] = {kCtrl,   kStatus,   kIrqMask, kConfig, kRoundPeriod,
+                                      kFrameSel, kId,     kWindows, 0x04c,   0x002};
+  for (int phase = 0; phase < 3; ++phase) {
+    for (int i = 0; i < 1500; ++i) {
+      if (uniform() < 0.5) {
+        uint32_t addr = writable[pick(10)];
+        uint32_t data = rng_();
+        if (addr == kConfig) data = random_config();
+        if (addr == kCtrl) data = uniform() < 0.1 ? 1 : 0;
+        if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 7 : 0xffffffff);
+        if (addr == kRoundPeriod && uniform() < 0.2) data = 0;
+        write(addr, data);
+      } else {
+        read(all_registers[pick(24)]);
+      }
+    }
+    idle_until_quiet();
+    if (phase == 1) {
+      // Reset in mid-traffic, then an access in the first cycle after reset
+      for (int i = 0; i < 30; ++i) {
+        write(kConfig, random_config());
+        read(all_registers[pick(24)]);
+      }
+      for (int i = 0; i < 12; ++i) step();
+      reset(3, true);
+      read(kConfig);
+      write(kIrqMask, 7);
+      read(kIrqMask);
+      first_after_reset_ = true;
+      step();
+      p_ready_ = 0.8;
+      idle_until_quiet();
+    }
+  }
+  std::printf("  %d writes, %d reads, %d refused sets, %d format switches, %llu cycles\n",
+              writes_done_, reads_done_, refused_, switches_, (unsigned long long)cycle);
+  CHECK(switches_ > 5, "too few format switches");
+  return failures;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoul(argv[i] + 6, nullptr, 10);
+  }
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vkuf_csr>(context.get());
+  Bench bench(top.get(), seed);
+  int result = bench.run();
+  top->final();
+#if VM_COVERAGE
+  context->coveragep()->write(("coverage_csr_" + std::to_string(seed) + ".dat").c_str());
+#endif
+  if (result) {
+    std::printf("test-csr seed %u: FAILED (%d failures)\n", seed, result);
+    return 1;
+  }
+  std::printf("test-csr seed %u: PASSED\n", seed);
+  return 0;
+}

@@ -1,0 +1,970 @@
+// Ingest and syndrome buffer testbench with its own model of the input rules
+#include "Vkuf_ingest_path.h"
+#include "verilated.h"
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <algorithm>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+namespace {
+
+constexpr int kStreams = 4;
+constexpr int kSlots = 64;
+constexpr int kTiles = 144;
+constexpr int kRowWords = 8;
+constexpr int kWatchdog = 200000;
+
+using Row = std::array<uint32_t, kRowWords>;
+
+uint64_t cycle = 0;
+int failures = 0;
+
+#define CHECK(cond, ...)                                                       \
+  do {                                                                         \
+    if (!(cond)) {                                                             \
+      ++failures;                                                              \
+      if (failures <= 20) {                                                    \
+        std::printf("FAIL cycle %llu line %d: ", (unsigned long long)cycle,    \
+                    __LINE__);                                                 \
+        std::printf(__VA_ARGS__);                                              \
+        std::printf("\n");                                                     \
+      }                                                                        \
+    }                                                                          \
+  } while (0)
+
+struct Format {
+  int distance = 17;
+  bool erasure = false;
+  int streams = 0;  // count minus one
+  bool operator==(const Format& other) const {
+    return distance == other.distance && erasure == other.erasure && streams == other.streams;
+  }
+};
+
+int section_bits(int d) { return (d * d - 1) / 2; }
+int section_words(int d) { return (section_bits(d) + 63) / 64; }
+int erasure_words(int d) { return (d * d + 63) / 64; }
+int packet_words(const Format& f) {
+  return 2 * section_words(f.distance) + (f.erasure ? erasure_words(f.distance) : 0);
+}
+bool is_large(int d) { return d > 9; }
+
+void set_bit(Row& row, int bit, bool value) {
+  if (value) row[bit / 32] |= 1u << (bit % 32);
+  else row[bit / 32] &= ~(1u << (bit % 32));
+}
+bool get_bit(const Row& row, int bit) { return (row[bit / 32] >> (bit % 32)) & 1u; }
+
+struct Packet {
+  int stream = 0;
+  bool final_round = false;
+  Format format;  // format the packet was built for
+  std::vector<uint8_t> x, z, e;  // raw bits in packet index order
+  std::vector<uint64_t> words;
+};
+
+// Expected result of one accepted round or dropped final packet, in order
+struct Notice {
+  bool mark = false;
+  int stream = 0;
+  bool eor = false;
+  int epoch = 0;
+  int slot = 0;
+  bool large = false;
+  std::vector<std::pair<int, Row>> rows;
+};
+
+struct Buffered {
+  int slot = 0;
+  bool large = false;
+  std::vector<int> addresses;
+  int reads_outstanding = 0;
+  bool wb_pending = false;
+};
+
+struct StreamModel {
+  std::vector<uint8_t> ref_x, ref_z;
+  bool ref_valid = false;
+  int used = 0;
+  int wptr = 0;
+  bool run_open = false;
+  uint32_t seq = 0;
+};
+
+struct Scenario {
+  std::string name;
+  uint32_t seed = 1;
+  Format format;
+  int packets = 200;
+  double p_final = 0.1;
+  double p_final_pending = 0.1;  // while a set waits for the switch
+  double p_short = 0.0;
+  double p_long = 0.0;
+  double p_bad_stream = 0.0;
+  double p_tid_change = 0.0;
+  double p_gap = 0.3;
+  double p_release = 0.2;
+  int hold_release_until = -1;  // no release until this many packets are sent
+  bool full_load = false;
+  double p_wb = 0.0;
+  int reset_at_packet = -1;
+  int switch_at_packet = -1;
+  int switch_every = 0;
+  Format switch_to;
+  double p_epoch_busy = 0.0;
+  bool measure_rate = false;
+};
+
+class Bench {
+ public:
+  Bench(Vkuf_ingest_path* top, const Scenario& sc) : top_(top), sc_(sc), rng_(sc.seed) {}
+
+  int run();
+
+ private:
+  Vkuf_ingest_path* top_;
+  Scenario sc_;
+  std::mt19937 rng_;
+
+  // Register block stand-in
+  Format active_;
+  int epoch_ = 0;
+  bool pend_valid_ = false;
+  Format pending_;
+  bool epoch_free_ = true;
+
+  // Model
+  std::array<StreamModel, kStreams> streams_;
+  std::deque<Notice> expected_notices_;
+  std::deque<int> expected_drops_;  // 0 overflow, 1 framing
+  std::array<std::deque<Buffered>, kStreams> buffered_;
+  std::map<int, Row> ram_;
+
+  // Driver
+  bool have_packet_ = false;
+  Packet packet_;
+  size_t beat_index_ = 0;
+  bool packet_first_tid_ = true;
+  int packets_started_ = 0;
+  int packets_done_ = 0;
+  bool tvalid_ = false;
+  int tid_override_ = -1;
+  int tid_change_beat_ = -1;
+  Format beat_format_;
+  int beat_epoch_ = 0;
+  bool reset_done_ = false;
+  int outcomes_[3] = {0, 0, 0};
+  int marks_ = 0;
+  int switches_ = 0;
+  int pending_beats_ = 0;
+  int next_switch_ = 0;
+  uint64_t busy_cycles_ = 0;
+
+  // Loader and write-back drivers
+  struct Read {
+    int address;
+    bool check;
+    int stream;
+    int slot;
+  };
+  std::deque<Read> reads_;
+  bool read_in_flight_ = false;
+  Read read_current_{};
+  bool br_valid_ = false;
+  Read br_request_{};
+  bool wb_valid_ = false;
+  bool wb_waiting_ = false;
+  int wb_stream_ = 0, wb_slot_ = 0, wb_basis_ = 0;
+  bool wb_large_ = false, wb_none_ = false;
+  std::array<uint32_t, 5> wb_toggle_{};
+  int wb_issued_ = 0;
+  int wb_done_count_ = 0;
+  bool rel_valid_ = false;
+  int rel_stream_ = 0, rel_count_ = 0;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
+
+  void reset_model();
+  void tick();
+  void drive();
+  void observe();
+  Packet make_packet();
+  void first_beat_format(Format& format, int& epoch, bool& switching, bool& blocked) const;
+  void decide(bool final_round, int stream, bool length_ok);
+  std::vector<std::pair<int, Row>> build_rows(int stream, int slot, const Packet& p,
+                                              const Format& f);
+  void plan_release();
+  void plan_write_back();
+};
+
+void Bench::reset_model() {
+  for (auto& s : streams_) s = StreamModel();
+  expected_notices_.clear();
+  expected_drops_.clear();
+  for (auto& b : buffered_) b.clear();
+  reads_.clear();
+  read_in_flight_ = false;
+  br_valid_ = false;
+  wb_valid_ = false;
+  wb_waiting_ = false;
+  rel_valid_ = false;
+  active_ = sc_.format;
+  epoch_ = 0;
+  pend_valid_ = false;
+  have_packet_ = false;
+  tvalid_ = false;
+}
+
+// Format of a packet whose first beat is taken now
+void Bench::first_beat_format(Format& format, int& epoch, bool& switching, bool& blocked) const {
+  bool all_closed = true;
+  for (const auto& s : streams_) all_closed = all_closed && !s.run_open;
+  switching = pend_valid_ && all_closed && epoch_free_;
+  blocked = pend_valid_ && all_closed && !epoch_free_;
+  format = switching ? pending_ : active_;
+  epoch = switching ? (epoch_ + 1) % 4 : epoch_;
+}
+
+Packet Bench::make_packet() {
+  Packet p;
+  Format f;
+  int epoch;
+  bool switching, blocked;
+  first_beat_format(f, epoch, switching, blocked);
+  if (blocked) {
+    // The packet is built for the format it will meet once the epoch frees.
+    f = pending_;
+  }
+  p.format = f;
+  int count = f.streams + 1;
+  std::vector<int> candidates;
+  for (int s = 0; s < count; ++s) {
+    // While a set waits, closed streams stay quiet so that the switch can come.
+    if (pend_valid_ && !streams_[s].run_open) {
+      bool any_open = false;
+      for (const auto& m : streams_) any_open = any_open || m.run_open;
+      if (any_open) continue;
+    }
+    candidates.push_back(s);
+  }
+  p.stream = candidates[pick(candidates.size())];
+  if (count < kStreams && uniform() < sc_.p_bad_stream) p.stream = count + pick(kStreams - count);
+  p.final_round = uniform() < (pend_valid_ ? sc_.p_final_pending : sc_.p_final);
+
+  int d = f.distance;
+  int sb = section_bits(d);
+  p.x.resize(sb);
+  p.z.resize(sb);
+  for (int k = 0; k < sb; ++k) {
+    p.x[k] = uniform() < 0.3;
+    p.z[k] = uniform() < 0.3;
+  }
+  if (f.erasure) {
+    p.e.resize(d * d);
+    for (int k = 0; k < d * d; ++k) p.e[k] = uniform() < 0.1;
+  }
+  int sw = section_words(d);
+  int total = packet_words(f);
+  p.words.assign(total, 0);
+  // Padding bits past each section carry noise, which the design must ignore.
+  for (auto& w : p.words) w = (uint64_t(rng_()) << 32) | rng_();
+  auto put = [&](int base, int k, bool v) {
+    uint64_t& w = p.words[base + k / 64];
+    if (v) w |= 1ull << (k % 64);
+    else w &= ~(1ull << (k % 64));
+  };
+  for (int k = 0; k < sb; ++k) {
+    put(0, k, p.x[k]);
+    put(sw, k, p.z[k]);
+  }
+  if (f.erasure) {
+    for (int k = 0; k < d * d; ++k) put(2 * sw, k, p.e[k]);
+  }
+  if (uniform() < sc_.p_short && total > 1) p.words.pop_back();
+  else if (uniform() < sc_.p_long) {
+    // Up to eight extra words, past the range of the beat counter at distance 17
+    int extra = 1 + pick(8);
+    for (int i = 0; i < extra; ++i) p.words.push_back(rng_());
+  }
+  return p;
+}
+
+// Rows of one round as the buffer rows section describes them
+std::vector<std::pair<int, Row>> Bench::build_rows(int stream, int slot, const Packet& p,
+                                                   const Format& f) {
+  int d = f.distance;
+  int h = (d - 1) / 2;
+  StreamModel& s = streams_[stream];
+  std::vector<uint8_t> ex(section_bits(d)), ez(section_bits(d));
+  for (int k = 0; k < section_bits(d); ++k) {
+    ex[k] = p.x[k] ^ (s.ref_valid ? s.ref_x[k] : 0);
+    ez[k] = p.z[k] ^ (s.ref_valid ? s.ref_z[k] : 0);
+  }
+  std::vector<std::pair<int, Row>> rows;
+  if (!is_large(d)) {
+    Row row{};
+    for (int r = 0; r <= d; ++r) {
+      for (int m = 0; m < h; ++m) {
+        set_bit(row, 0 + 4 * r + m, ex[r * h + m]);
+        set_bit(row, 40 + 4 * r + m, ez[r * h + m]);
+      }
+    }
+    if (f.erasure) {
+      for (int a = 0; a < d; ++a)
+        for (int b = 0; b < d; ++b) set_bit(row, 80 + 9 * a + b, p.e[a * d + b]);
+    }
+    rows.push_back({64 * stream + slot, row});
+  } else {
+    Row rx{}, rz{}, re0{}, re1{};
+    for (int r = 0; r <= d; ++r) {
+      for (int m = 0; m < h; ++m) {
+        set_bit(rx, 8 * r + m, ex[r * h + m]);
+        set_bit(rz, 8 * r + m, ez[r * h + m]);
+      }
+    }
+    if (f.erasure) {
+      for (int a = 0; a < d; ++a) {
+        for (int b = 0; b < d; ++b) {
+          int n = 17 * a + b;
+          if (n < 256) set_bit(re0, n, p.e[a * d + b]);
+          else set_bit(re1, n - 256, p.e[a * d + b]);
+        }
+      }
+    }
+    rows.push_back({4 * slot + 0, rx});
+    rows.push_back({4 * slot + 1, rz});
+    rows.push_back({4 * slot + 2, re0});
+    rows.push_back({4 * slot + 3, re1});
+  }
+  return rows;
+}
+
+// Round decision on the TLAST beat, with the state before this cycle's releases
+void Bench::decide(bool final_round, int stream, bool length_ok) {
+  const Format& f = beat_format_;
+  bool stream_ok = stream <= f.streams;
+  bool framing = !length_ok || !stream_ok;
+  bool overflow = !framing && streams_[stream].used == kSlots;
+  StreamModel& s = streams_[stream];
+  if (framing) {
+    expected_drops_.push_back(1);
+    outcomes_[2]++;
+  } else if (overflow) {
+    expected_drops_.push_back(0);
+    outcomes_[1]++;
+  } else {
+    outcomes_[0]++;
+  }
+  if (!framing && !overflow) {
+    Notice n;
+    n.stream = stream;
+    n.eor = final_round;
+    n.epoch = beat_epoch_;
+    n.slot = s.wptr;
+    n.large = is_large(f.distance);
+    n.rows = build_rows(stream, s.wptr, packet_, f);
+    expected_notices_.push_back(n);
+    s.wptr = (s.wptr + 1) % kSlots;
+    s.used++;
+    s.seq++;
+    s.ref_x = packet_.x;
+    s.ref_z = packet_.z;
+    s.ref_valid = !final_round;
+    s.run_open = !final_round;
+  } else if (final_round && stream_ok) {
+    Notice n;
+    n.mark = true;
+    n.stream = stream;
+    expected_notices_.push_back(n);
+    s.ref_valid = false;
+    s.run_open = false;
+  } else if (overflow) {
+    s.run_open = true;
+  }
+}
+
+void Bench::plan_release() {
+  rel_valid_ = false;
+  if (sc_.hold_release_until >= 0 && packets_started_ < sc_.hold_release_until) return;
+  if (uniform() >= sc_.p_release) return;
+  int s = pick(kStreams);
+  auto& q = buffered_[s];
+  int ready = 0;
+  for (const auto& b : q) {
+    if (b.reads_outstanding || b.wb_pending) break;
+    ++ready;
+  }
+  if (ready == 0) return;
+  int count = 1 + pick(std::min(ready, 40));
+  rel_valid_ = true;
+  rel_stream_ = s;
+  rel_count_ = count;
+}
+
+void Bench::plan_write_back() {
+  if (wb_valid_ || wb_waiting_ || packets_done_ >= sc_.packets || uniform() >= sc_.p_wb) return;
+  int s = pick(kStreams);
+  auto& q = buffered_[s];
+  if (q.empty()) return;
+  Buffered& b = q[pick(q.size())];
+  if (b.reads_outstanding || b.wb_pending) return;
+  b.wb_pending = true;
+  wb_valid_ = true;
+  wb_stream_ = s;
+  wb_slot_ = b.slot;
+  wb_basis_ = pick(2);
+  wb_large_ = b.large;
+  wb_none_ = uniform() < 0.2;
+  wb_toggle_.fill(0);
+  for (int t = 0; t < kTiles; ++t) {
+    int r = t / 8, m = t % 8;
+    bool inside = b.large || (r < 10 && m < 4);
+    if (inside && uniform() < 0.2) wb_toggle_[t / 32] |= 1u << (t % 32);
+  }
+}
+
+void Bench::drive() {
+  // Input stream
+  if (!have_packet_ && packets_started_ < sc_.packets) {
+    if (sc_.switch_at_packet == packets_started_ && !pend_valid_) {
+      pend_valid_ = true;
+      pending_ = sc_.switch_to;
+    }
+    if (sc_.switch_every > 0 && packets_started_ >= next_switch_ && !pend_valid_) {
+      // A new set replaces any earlier one; every format is picked at random.
+      next_switch_ = packets_started_ + sc_.switch_every;
+      Format f;
+      f.distance = 3 + 2 * pick(8);
+      f.erasure = pick(2);
+      f.streams = f.distance > 9 ? 0 : pick(4);
+      pend_valid_ = true;
+      pending_ = f;
+    }
+    if (!sc_.measure_rate && uniform() < sc_.p_gap) {
+      tvalid_ = false;
+    } else {
+      epoch_free_ = !(uniform() < sc_.p_epoch_busy);
+      packet_ = make_packet();
+      have_packet_ = true;
+      beat_index_ = 0;
+      packets_started_++;
+      tid_change_beat_ = (packet_.words.size() > 1 && uniform() < sc_.p_tid_change)
+                             ? 1 + pick(packet_.words.size() - 1)
+                             : -1;
+    }
+  }
+  if (have_packet_) {
+    if (!tvalid_) tvalid_ = sc_.measure_rate || beat_index_ == 0 || uniform() > sc_.p_gap * 0.3;
+  } else {
+    tvalid_ = false;
+  }
+  // A blocked first beat keeps asking for a free epoch.
+  if (have_packet_ && beat_index_ == 0 && pend_valid_ && sc_.p_epoch_busy > 0.0 && !epoch_free_) {
+    epoch_free_ = !(uniform() < 0.9);
+  }
+  top_->s_axis_tvalid = tvalid_;
+  if (have_packet_) {
+    top_->s_axis_tdata = packet_.words[beat_index_];
+    top_->s_axis_tlast = beat_index_ + 1 == packet_.words.size();
+    int tid = packet_.stream;
+    if (tid_change_beat_ >= 0 && (int)beat_index_ >= tid_change_beat_) tid = (tid + 1) % kStreams;
+    top_->s_axis_tid = tid;
+    top_->s_axis_tuser = (beat_index_ + 1 == packet_.words.size() && packet_.final_round) ? 1 : 0;
+  } else {
+    top_->s_axis_tdata = (uint64_t(rng_()) << 32) | rng_();
+    top_->s_axis_tlast = pick(2);
+    top_->s_axis_tid = pick(4);
+    top_->s_axis_tuser = pick(2);
+  }
+
+  // Register block stand-in
+  top_->fmt_distance = active_.distance;
+  top_->fmt_erasure = active_.erasure;
+  top_->fmt_streams = active_.streams;
+  top_->fmt_epoch = epoch_;
+  top_->pend_valid = pend_valid_;
+  top_->pend_distance = pending_.distance;
+  top_->pend_erasure = pending_.erasure;
+  top_->pend_streams = pending_.streams;
+  top_->epoch_free = epoch_free_;
+
+  // Loader reads, with filler reads under full load
+  if (!br_valid_) {
+    if (!reads_.empty()) {
+      br_valid_ = true;
+      br_request_ = reads_.front();
+      reads_.pop_front();
+    } else if (sc_.full_load && packets_done_ < sc_.packets) {
+      br_valid_ = true;
+      br_request_ = Read{pick(256), false, 0, 0};
+    }
+  }
+  top_->br_valid = br_valid_;
+  top_->br_addr = br_request_.address;
+
+  // Releases and write-back
+  plan_release();
+  top_->rel_valid = rel_valid_;
+  top_->rel_stream = rel_stream_;
+  top_->rel_count = rel_count_;
+  plan_write_back();
+  top_->wb_valid = wb_valid_;
+  top_->wb_stream = wb_stream_;
+  top_->wb_slot = wb_slot_;
+  top_->wb_basis = wb_basis_;
+  top_->wb_large = wb_large_;
+  top_->wb_none = wb_none_;
+  for (int i = 0; i < 5; ++i) top_->wb_toggle[i] = wb_toggle_[i] & (i == 4 ? 0xffffu : ~0u);
+}
+
+void Bench::observe() {
+  // Pulses and notices from earlier cycles
+  if (top_->drop_overflow || top_->drop_framing) {
+    CHECK(!(top_->drop_overflow && top_->drop_framing), "two drop pulses at once");
+    CHECK(!expected_drops_.empty(), "unexpected drop pulse");
+    if (!expected_drops_.empty()) {
+      int kind = top_->drop_overflow ? 0 : 1;
+      CHECK(kind == expected_drops_.front(), "drop kind %d, expected %d", kind,
+            expected_drops_.front());
+      expected_drops_.pop_front();
+    }
+  }
+  CHECK(!(top_->rnd_valid && top_->eor_mark_valid), "notice and end mark together");
+  if (top_->rnd_valid || top_->eor_mark_valid) {
+    CHECK(!expected_notices_.empty(), "unexpected %s", top_->rnd_valid ? "round notice" : "end mark");
+    if (!expected_notices_.empty()) {
+      Notice n = expected_notices_.front();
+      expected_notices_.pop_front();
+      if (top_->rnd_valid) {
+        CHECK(!n.mark, "round notice where an end mark was expected (stream %d)", n.stream);
+        CHECK(top_->rnd_stream == n.stream, "notice stream %d, expected %d", top_->rnd_stream,
+              n.stream);
+        CHECK(top_->rnd_eor == n.eor, "notice eor %d, expected %d", top_->rnd_eor, n.eor);
+        CHECK(top_->rnd_epoch == n.epoch, "notice epoch %d, expected %d", top_->rnd_epoch,
+              n.epoch);
+        if (!n.mark) {
+          Buffered b;
+          b.slot = n.slot;
+          b.large = n.large;
+          for (auto& [address, row] : n.rows) {
+            ram_[address] = row;
+            b.addresses.push_back(address);
+            reads_.push_back(Read{address, true, n.stream, n.slot});
+            b.reads_outstanding++;
+          }
+          buffered_[n.stream].push_back(b);
+        }
+      } else {
+        CHECK(n.mark, "end mark where a round notice was expected");
+        CHECK(top_->eor_mark_stream == n.stream, "mark stream %d, expected %d",
+              top_->eor_mark_stream, n.stream);
+        marks_++;
+      }
+    }
+  }
+
+  // Loader read data
+  if (top_->br_rdata_valid) {
+    CHECK(read_in_flight_, "read data without a read");
+    if (read_in_flight_ && read_current_.check) {
+      const Row& want = ram_[read_current_.address];
+      bool same = true;
+      for (int i = 0; i < kRowWords; ++i) same = same && top_->br_rdata[i] == want[i];
+      CHECK(same, "row %d: read %08x..%08x, expected %08x..%08x", read_current_.address,
+            top_->br_rdata[0], top_->br_rdata[7], want[0], want[7]);
+      for (auto& b : buffered_[read_current_.stream]) {
+        if (b.slot == read_current_.slot && b.reads_outstanding > 0) {
+          b.reads_outstanding--;
+          break;
+        }
+      }
+    }
+    read_in_flight_ = false;
+  }
+
+  // Write-back completion
+  if (top_->wb_done) {
+    CHECK(wb_waiting_, "wb_done without a request");
+    CHECK(top_->wb_done_stream == wb_stream_ && top_->wb_done_basis == wb_basis_,
+          "wb_done stream %d basis %d, expected %d %d", top_->wb_done_stream,
+          top_->wb_done_basis, wb_stream_, wb_basis_);
+    if (wb_waiting_) {
+      wb_waiting_ = false;
+      wb_done_count_++;
+      int address = wb_large_ ? 4 * wb_slot_ + wb_basis_ : 64 * wb_stream_ + wb_slot_;
+      Row& row = ram_[address];
+      if (!wb_none_) {
+        for (int t = 0; t < kTiles; ++t) {
+          if (!((wb_toggle_[t / 32] >> (t % 32)) & 1u)) continue;
+          int bit = wb_large_ ? t : (wb_basis_ ? 40 : 0) + 4 * (t / 8) + t % 8;
+          set_bit(row, bit, !get_bit(row, bit));
+        }
+      }
+      for (auto& b : buffered_[wb_stream_]) {
+        if (b.slot == wb_slot_ && b.wb_pending) {
+          b.wb_pending = false;
+          b.reads_outstanding++;
+          reads_.push_back(Read{address, true, wb_stream_, wb_slot_});
+          break;
+        }
+      }
+    }
+  }
+
+  // Handshakes at the coming edge
+  bool beat = top_->s_axis_tvalid && top_->s_axis_tready;
+  CHECK(!(top_->fmt_switch && !beat), "fmt_switch without a beat");
+  if (tvalid_ && have_packet_ && beat_index_ == 0) {
+    Format f;
+    int epoch;
+    bool switching, blocked;
+    first_beat_format(f, epoch, switching, blocked);
+    if (blocked) CHECK(!top_->s_axis_tready, "first beat taken while the next epoch is busy");
+  }
+  if (beat) {
+    CHECK(have_packet_, "beat taken with no packet");
+    if (beat_index_ == 0) {
+      bool switching, blocked;
+      first_beat_format(beat_format_, beat_epoch_, switching, blocked);
+      CHECK(!blocked, "beat taken while blocked");
+      CHECK(top_->fmt_switch == switching, "fmt_switch %d, expected %d", top_->fmt_switch,
+            switching);
+      if (pend_valid_ && !switching) pending_beats_++;
+    } else {
+      CHECK(!top_->fmt_switch, "fmt_switch on a later beat");
+    }
+    bool last = top_->s_axis_tlast;
+    if (last) {
+      bool length_ok = packet_.words.size() == (size_t)packet_words(beat_format_);
+      decide(packet_.final_round, packet_.stream, length_ok);
+      have_packet_ = false;
+      packets_done_++;
+    } else {
+      beat_index_++;
+    }
+    tvalid_ = false;
+  }
+  if (top_->fmt_switch) {
+    switches_++;
+  }
+
+  if (br_valid_ && top_->br_ready) {
+    CHECK(!read_in_flight_ || top_->br_rdata_valid, "second read before data");
+    read_in_flight_ = true;
+    read_current_ = br_request_;
+    br_valid_ = false;
+  }
+  if (wb_valid_ && top_->wb_ready) {
+    wb_valid_ = false;
+    wb_waiting_ = true;
+    wb_issued_++;
+  }
+  if (rel_valid_) {
+    auto& q = buffered_[rel_stream_];
+    for (int i = 0; i < rel_count_; ++i) q.pop_front();
+    streams_[rel_stream_].used -= rel_count_;
+  }
+}
+
+void Bench::tick() {
+  top_->clk = 0;
+  top_->eval();
+  if (top_->rst_n) {
+    observe();
+    if (top_->fmt_switch) {
+      active_ = pending_;
+      epoch_ = (epoch_ + 1) % 4;
+      pend_valid_ = false;
+    }
+  }
+  top_->clk = 1;
+  top_->eval();
+  ++cycle;
+}
+
+int Bench::run() {
+  // Reset with live inputs, then the first packet in the first cycle after reset
+  reset_model();
+  top_->rst_n = 0;
+  for (int i = 0; i < 4; ++i) {
+    top_->s_axis_tvalid = 1;
+    top_->s_axis_tdata = rng_();
+    top_->s_axis_tlast = pick(2);
+    top_->br_valid = 1;
+    top_->wb_valid = 1;
+    top_->clk = 0;
+    top_->eval();
+    CHECK(!top_->s_axis_tready && !top_->br_ready && !top_->wb_ready, "ready high in reset");
+    // Registered valids are low from the first reset edge on.
+    if (i > 0) {
+      CHECK(!top_->rnd_valid && !top_->eor_mark_valid && !top_->wb_done && !top_->br_rdata_valid &&
+                !top_->drop_overflow && !top_->drop_framing,
+            "valid high in reset");
+    }
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+  }
+  reset_model();
+  top_->rst_n = 1;
+
+  bool reset_pending = sc_.reset_at_packet >= 0;
+  uint64_t start = cycle;
+  uint64_t rate_start = 0;
+  int rate_packets = 0;
+  while (packets_done_ < sc_.packets || !expected_notices_.empty() || !reads_.empty() ||
+         read_in_flight_ || br_valid_ || wb_valid_ || wb_waiting_ || !expected_drops_.empty()) {
+    if (cycle - start > kWatchdog) {
+      CHECK(false, "watchdog: %d of %d packets done, %zu notices and %zu drops outstanding",
+            packets_done_, sc_.packets, expected_notices_.size(), expected_drops_.size());
+      break;
+    }
+    if (reset_pending && packets_started_ == sc_.reset_at_packet && have_packet_ &&
+        beat_index_ > 0) {
+      // Reset in mid-packet: the packet is abandoned and a new one starts at once.
+      reset_pending = false;
+      top_->rst_n = 0;
+      for (int i = 0; i < 3; ++i) {
+        top_->s_axis_tvalid = 1;
+        top_->clk = 0;
+        top_->eval();
+        CHECK(!top_->s_axis_tready, "tready high in reset");
+        top_->clk = 1;
+        top_->eval();
+        ++cycle;
+      }
+      reset_model();
+      top_->rst_n = 1;
+      packets_done_++;
+      reset_done_ = true;
+      // Force the first beat of the next packet into the first cycle after reset.
+      double gap = sc_.p_gap;
+      sc_.p_gap = 0.0;
+      drive();
+      sc_.p_gap = gap;
+      CHECK(top_->s_axis_tvalid, "no beat offered after reset");
+      tick();
+      continue;
+    }
+    if (sc_.measure_rate && packets_done_ == 20 && rate_start == 0) {
+      rate_start = cycle;
+      rate_packets = packets_done_;
+    }
+    drive();
+    tick();
+  }
+  if (sc_.measure_rate && rate_start) {
+    double per_packet = double(cycle - rate_start) / (packets_done_ - rate_packets);
+    int beats = packet_words(sc_.format);
+    std::printf("  %s: %.2f cycles per round of %d beats\n", sc_.name.c_str(), per_packet, beats);
+    double bound = std::max(beats, is_large(sc_.format.distance) ? 8 : 2) + 0.5;
+    CHECK(per_packet <= bound, "input rate %.2f cycles per round, bound %.1f", per_packet, bound);
+  }
+  if (sc_.reset_at_packet >= 0) CHECK(reset_done_, "reset was never applied");
+  if (sc_.switch_every > 0) CHECK(switches_ >= 8, "only %d format switches", switches_);
+  if (sc_.switch_at_packet >= 0) {
+    CHECK(switches_ >= 1, "format switch never happened");
+    CHECK(pending_beats_ >= 5, "only %d packets started while a set was pending", pending_beats_);
+  }
+  if (sc_.p_wb > 0.0) CHECK(wb_done_count_ > 0, "no write-back completed");
+  CHECK(expected_notices_.empty() && expected_drops_.empty(), "outstanding expectations");
+  std::printf("  %s: %d packets, %d accepted, %d overflow, %d framing, %d marks, %d switches, "
+              "%d write-backs, %llu cycles\n",
+              sc_.name.c_str(), packets_done_, outcomes_[0], outcomes_[1], outcomes_[2], marks_,
+              switches_, wb_done_count_, (unsigned long long)(cycle - start));
+  return failures;
+}
+
+std::vector<Scenario> scenarios(uint32_t seed) {
+  std::vector<Scenario> list;
+  auto add = [&](Scenario s) {
+    s.seed = seed * 1000 + list.size();
+    list.push_back(s);
+  };
+  for (int d = 3; d <= 17; d += 2) {
+    for (int erasure = 0; erasure < 2; ++erasure) {
+      Scenario s;
+      s.name = "d" + std::to_string(d) + (erasure ? " erasure" : "");
+      s.format = Format{d, erasure != 0, d > 9 ? 0 : 3};
+      s.packets = 120;
+      s.p_wb = 0.05;
+      add(s);
+    }
+  }
+  {
+    Scenario s;
+    s.name = "framing d9 four streams";
+    s.format = Format{9, true, 2};
+    s.packets = 400;
+    s.p_short = 0.08;
+    s.p_long = 0.08;
+    s.p_bad_stream = 0.08;
+    s.p_tid_change = 0.05;
+    s.p_final = 0.2;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "framing d17";
+    s.format = Format{17, true, 0};
+    s.packets = 200;
+    s.p_short = 0.1;
+    s.p_long = 0.1;
+    s.p_bad_stream = 0.1;
+    s.p_final = 0.3;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "overflow d9";
+    s.format = Format{9, false, 3};
+    s.packets = 600;
+    s.hold_release_until = 400;
+    s.p_final = 0.05;
+    s.p_release = 0.3;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "overflow d15";
+    s.format = Format{15, true, 0};
+    s.packets = 200;
+    s.hold_release_until = 150;
+    s.p_final = 0.1;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "short runs";
+    s.format = Format{5, true, 3};
+    s.packets = 400;
+    s.p_final = 0.6;
+    s.p_gap = 0.0;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "reset mid-packet";
+    s.format = Format{13, true, 0};
+    s.packets = 60;
+    s.reset_at_packet = 25;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "reset mid-packet d7";
+    s.format = Format{7, false, 3};
+    s.packets = 80;
+    s.reset_at_packet = 40;
+    s.p_gap = 0.0;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "switch while draining";
+    s.format = Format{9, false, 1};
+    s.packets = 300;
+    s.p_final = 0.05;
+    s.switch_at_packet = 60;
+    s.switch_to = Format{5, true, 0};
+    s.p_epoch_busy = 0.3;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "switch to d17";
+    s.format = Format{7, true, 3};
+    s.packets = 200;
+    s.switch_at_packet = 50;
+    s.switch_to = Format{17, false, 0};
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "epoch cycling";
+    s.format = Format{9, true, 3};
+    s.packets = 800;
+    s.switch_every = 40;
+    s.p_final = 0.1;
+    s.p_epoch_busy = 0.2;
+    s.p_short = 0.02;
+    s.p_bad_stream = 0.02;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "full load with write-back";
+    s.format = Format{9, true, 3};
+    s.packets = 400;
+    s.full_load = true;
+    s.p_wb = 0.5;
+    s.p_gap = 0.0;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "full load with write-back d17";
+    s.format = Format{17, true, 0};
+    s.packets = 150;
+    s.full_load = true;
+    s.p_wb = 0.5;
+    s.p_gap = 0.0;
+    add(s);
+  }
+  for (int d : {3, 9, 17}) {
+    Scenario s;
+    s.name = "rate d" + std::to_string(d);
+    s.format = Format{d, true, d > 9 ? 0 : 3};
+    s.packets = 200;
+    s.p_final = 0.0;
+    s.p_release = 1.0;
+    s.measure_rate = true;
+    add(s);
+  }
+  return list;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoul(argv[i] + 6, nullptr, 10);
+  }
+  int total_failures = 0;
+  const std::vector<Scenario> list = scenarios(seed);
+  for (const Scenario& sc : list) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    auto top = std::make_unique<Vkuf_ingest_path>(context.get());
+    failures = 0;
+    cycle = 0;
+    Bench bench(top.get(), sc);
+    int result = bench.run();
+    top->final();
+#if VM_COVERAGE
+    context->coveragep()->write(
+        ("coverage_ingest_" + std::to_string(seed) + "_" + std::to_string(&sc - &list[0]) + ".dat")
+            .c_str());
+#endif
+    if (result) std::printf("FAILED %s (seed %u): %d failures\n", sc.name.c_str(), seed, result);
+    total_failures += result;
+  }
+  if (total_failures) {
+    std::printf("test-ingest seed %u: FAILED\n", seed);
+    return 1;
+  }
+  std::printf("test-ingest seed %u: PASSED\n", seed);
+  return 0;
+}

@@ -1,0 +1,3 @@
+rtl/checkers/kuf_ingest_checker.sv
+rtl/checkers/kuf_buffer_checker.sv
+rtl/checkers/kuf_csr_checker.sv

@@ -1,0 +1,421 @@
+// Register block
+//
+// AXI4-Lite slave with the configuration epochs, sticky flags, counters and
+// read-back ports. A CONFIG write that changes the round format waits as the
+// pending set until ingest pulses fmt_switch, which opens the next of four
+// epochs. Writes take effect the cycle after both address and data are held,
+// and reads sample the registers in the cycle their address is accepted.
+
+`include "kuf_defs.vh"
+
+module kuf_csr (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [  `KUF_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                          s_axil_awvalid,
+    output wire                          s_axil_awready,
+    input  wire [  `KUF_AXIL_DATA_W-1:0] s_axil_wdata,
+    // Byte strobes are ignored because every write sets the whole register.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KUF_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                          s_axil_wvalid,
+    output wire                          s_axil_wready,
+    output wire [                   1:0] s_axil_bresp,
+    output wire                          s_axil_bvalid,
+    input  wire                          s_axil_bready,
+    input  wire [  `KUF_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                          s_axil_arvalid,
+    output wire                          s_axil_arready,
+    output wire [  `KUF_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                   1:0] s_axil_rresp,
+    output wire                          s_axil_rvalid,
+    input  wire                          s_axil_rready,
+    output wire                          irq,
+
+    // Format at ingest
+    output wire [  `KUF_DIST_W-1:0] fmt_distance,
+    output wire                     fmt_erasure,
+    output wire [`KUF_STREAM_W-1:0] fmt_streams,
+    output wire [ `KUF_EPOCH_W-1:0] fmt_epoch,
+    output wire                     pend_valid,
+    output wire [  `KUF_DIST_W-1:0] pend_distance,
+    output wire                     pend_erasure,
+    output wire [`KUF_STREAM_W-1:0] pend_streams,
+    output wire                     epoch_free,
+    input  wire                     fmt_switch,
+
+    // Epoch table
+    input  wire [`KUF_EPOCH_W-1:0] epoch_sel,
+    output wire [ `KUF_DIST_W-1:0] epoch_distance,
+    output wire [`KUF_LAYER_W-1:0] epoch_window,
+    output wire [`KUF_BASIS_W-1:0] epoch_basis,
+    output wire                    epoch_codecap,
+    output wire                    epoch_erasure,
+    output wire                    epoch_logical,
+    input  wire [ `KUF_EPOCHS-1:0] epoch_in_use,
+    output wire [`KUF_LAYER_W-1:0] newest_window,
+
+    // Round timer and stagger
+    output wire [         `KUF_AXIL_DATA_W-1:0] round_period,
+    input  wire [`KUF_STREAMS*`KUF_LAYER_W-1:0] stagger_k,
+
+    // Events and statistics
+    input wire                        busy,
+    input wire                        drop_overflow,
+    input wire                        drop_framing,
+    input wire                        stat_window,
+    input wire [`KUF_AXIL_DATA_W-1:0] stat_decode_cycles,
+    input wire                        stat_grow_step,
+    input wire                        stat_cluster,
+
+    // Frames and observables
+    input  wire [                     2*`KUF_STREAMS-1:0] observables,
+    output wire [                      `KUF_STREAM_W-1:0] frame_rd_stream,
+    output wire                                           frame_rd_pauli,
+    output wire [`KUF_FSEL_WORD_MSB-`KUF_FSEL_WORD_LSB:0] frame_rd_word,
+    input  wire [                   `KUF_AXIL_DATA_W-1:0] frame_rd_data
+);
+
+  localparam DATA_W = `KUF_AXIL_DATA_W;
+  localparam ADDR_W = `KUF_AXIL_ADDR_W;
+  localparam STICKY_W = `KUF_ST_STICKY_W;
+  localparam PERIOD_W = 16;
+  localparam [PERIOD_W-1:0] PERIOD_RESET = 16'd575;
+  localparam RESP_OKAY = 2'b00;
+  localparam WIN_W = `KUF_CFG_WIN_MSB - `KUF_CFG_WIN_LSB + 1;
+  localparam SEL_WORD_W = `KUF_FSEL_WORD_MSB - `KUF_FSEL_WORD_LSB + 1;
+
+  // CONFIG layout
+  localparam [DATA_W-1:0] CFG_FIELDS =
+      ({{(DATA_W - 5) {1'b0}}, 5'h1f} << `KUF_CFG_DIST_LSB) |
+      ({{(DATA_W - 6) {1'b0}}, 6'h3f} << `KUF_CFG_WIN_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_BASIS_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_CODECAP) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
+      ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LOGICAL);
+  localparam [DATA_W-1:0] CFG_RESET =
+      ({{(DATA_W - 5) {1'b0}}, 5'd17} << `KUF_CFG_DIST_LSB) |
+      ({{(DATA_W - 6) {1'b0}}, 6'd34} << `KUF_CFG_WIN_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, `KUF_BASIS_BOTH} << `KUF_CFG_BASIS_LSB);
+
+  // Write channel
+  reg               aw_full_reg;
+  reg  [ADDR_W-1:0] aw_addr_reg;
+  reg               w_full_reg;
+  reg  [DATA_W-1:0] w_data_reg;
+  reg               bvalid_reg;
+  wire              write_now;
+
+  assign s_axil_awready = rst_n && !aw_full_reg;
+  assign s_axil_wready = rst_n && !w_full_reg;
+  assign write_now = aw_full_reg && w_full_reg && !bvalid_reg;
+  assign s_axil_bvalid = rst_n && bvalid_reg;
+  assign s_axil_bresp = RESP_OKAY;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_reg <= 1'b0;
+      aw_addr_reg <= {ADDR_W{1'b0}};
+      w_full_reg  <= 1'b0;
+      w_data_reg  <= {DATA_W{1'b0}};
+      bvalid_reg  <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_full_reg <= 1'b1;
+        aw_addr_reg <= s_axil_awaddr;
+      end else if (write_now) begin
+        aw_full_reg <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_full_reg <= 1'b1;
+        w_data_reg <= s_axil_wdata;
+      end else if (write_now) begin
+        w_full_reg <= 1'b0;
+      end
+      if (write_now) begin
+        bvalid_reg <= 1'b1;
+      end else if (s_axil_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Register write strobes
+  wire write_ctrl;
+  wire write_status;
+  wire write_irq_mask;
+  wire write_config;
+  wire write_period;
+  wire write_frame_sel;
+  wire clear_counters;
+
+  assign write_ctrl = write_now && (aw_addr_reg == `KUF_REG_CTRL);
+  assign write_status = write_now && (aw_addr_reg == `KUF_REG_STATUS);
+  assign write_irq_mask = write_now && (aw_addr_reg == `KUF_REG_IRQ_MASK);
+  assign write_config = write_now && (aw_addr_reg == `KUF_REG_CONFIG);
+  assign write_period = write_now && (aw_addr_reg == `KUF_REG_ROUND_PERIOD);
+  assign write_frame_sel = write_now && (aw_addr_reg == `KUF_REG_FRAME_SEL);
+  assign clear_counters = write_ctrl && w_data_reg[`KUF_CTRL_CLR_COUNTERS];
+
+  // Configuration and epochs
+  reg  [            DATA_W-1:0] config_reg;
+  reg  [            DATA_W-1:0] pending_reg;
+  reg                           pend_valid_reg;
+  reg  [      `KUF_EPOCH_W-1:0] epoch_reg;
+  reg  [`KUF_EPOCHS*DATA_W-1:0] epoch_table_reg;
+  wire [      `KUF_EPOCH_W-1:0] epoch_after;
+  wire [      `KUF_EPOCH_W-1:0] epoch_following;
+  wire [            DATA_W-1:0] newest_set;
+  wire [            DATA_W-1:0] written_set;
+  wire [       `KUF_DIST_W-1:0] written_distance;
+  wire [             WIN_W-1:0] written_window;
+  wire [     `KUF_STREAM_W-1:0] written_streams;
+  wire                          format_differs;
+  wire                          config_ok;
+  wire                          config_refused;
+  wire                          config_pends;
+  wire                          config_in_place;
+
+  assign epoch_following = epoch_reg + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
+  assign epoch_after = fmt_switch ? epoch_following : epoch_reg;
+  assign newest_set = epoch_table_reg[epoch_reg*DATA_W+:DATA_W];
+
+  assign written_set = w_data_reg & CFG_FIELDS;
+
+  // A write in the cycle of the switch is checked against the epoch it opens.
+  assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
+  assign written_window = written_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
+  assign written_streams = written_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
+
+  // Refusal rules
+  assign config_ok = written_distance[0] &&
+      (written_distance >= `KUF_DIST_MIN) && (written_distance <= `KUF_DIST_MAX) &&
+      !written_window[0] && (written_window >= `KUF_WIN_MIN) && (written_window <= `KUF_WIN_MAX) &&
+      (written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] != 2'd3) &&
+      !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX));
+
+  assign format_differs = (written_distance != (fmt_switch ? pend_distance : fmt_distance)) ||
+      (written_set[`KUF_CFG_ERASURE] != (fmt_switch ? pend_erasure : fmt_erasure)) ||
+      (written_streams != (fmt_switch ? pend_streams : fmt_streams));
+
+  assign config_refused = write_config && !config_ok;
+  assign config_pends = write_config && config_ok && format_differs;
+  assign config_in_place = write_config && config_ok && !config_pends;
+
+  genvar epoch;
+  generate
+    for (epoch = 0; epoch < `KUF_EPOCHS; epoch = epoch + 1) begin : g_epoch
+      localparam [`KUF_EPOCH_W-1:0] ID = epoch;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          epoch_table_reg[epoch*DATA_W+:DATA_W] <= CFG_RESET;
+        end else if (config_in_place && (epoch_after == ID)) begin
+          epoch_table_reg[epoch*DATA_W+:DATA_W] <= written_set;
+        end else if (fmt_switch && (epoch_following == ID)) begin
+          epoch_table_reg[epoch*DATA_W+:DATA_W] <= pending_reg;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      config_reg <= CFG_RESET;
+      pending_reg <= CFG_RESET;
+      pend_valid_reg <= 1'b0;
+      epoch_reg <= {`KUF_EPOCH_W{1'b0}};
+    end else begin
+      epoch_reg <= epoch_after;
+      if (write_config && config_ok) begin
+        config_reg <= written_set;
+      end
+      if (config_pends) begin
+        pending_reg <= written_set;
+        pend_valid_reg <= 1'b1;
+      end else if (config_in_place || fmt_switch) begin
+        pend_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign fmt_distance = newest_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
+  assign fmt_erasure = newest_set[`KUF_CFG_ERASURE];
+  assign fmt_streams = newest_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
+  assign fmt_epoch = epoch_reg;
+  assign newest_window = newest_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
+  assign pend_valid = pend_valid_reg;
+  assign pend_distance = pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
+  assign pend_erasure = pending_reg[`KUF_CFG_ERASURE];
+  assign pend_streams = pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
+  assign epoch_free = !epoch_in_use[epoch_following];
+
+  assign epoch_distance = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_DIST_LSB+:`KUF_DIST_W];
+  assign epoch_window = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_WIN_LSB+:`KUF_LAYER_W];
+  assign epoch_basis = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_BASIS_LSB+:`KUF_BASIS_W];
+  assign epoch_codecap = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CODECAP];
+  assign epoch_erasure = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_ERASURE];
+  assign epoch_logical = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LOGICAL];
+
+  // Sticky flags and interrupt
+  reg  [STICKY_W-1:0] sticky_reg;
+  reg  [STICKY_W-1:0] irq_mask_reg;
+  wire [STICKY_W-1:0] sticky_events;
+  wire [STICKY_W-1:0] sticky_clear;
+
+  assign sticky_events = {config_refused, drop_framing, drop_overflow};
+  assign sticky_clear  = write_status ? w_data_reg[STICKY_W-1:0] : {STICKY_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_reg   <= {STICKY_W{1'b0}};
+      irq_mask_reg <= {STICKY_W{1'b0}};
+    end else begin
+      sticky_reg <= (sticky_reg & ~sticky_clear) | sticky_events;
+      if (write_irq_mask) begin
+        irq_mask_reg <= w_data_reg[STICKY_W-1:0];
+      end
+    end
+  end
+
+  assign irq = rst_n && |(sticky_reg & irq_mask_reg);
+
+  // Round period and frame selection
+  reg [     PERIOD_W-1:0] period_reg;
+  reg [   SEL_WORD_W-1:0] frame_word_reg;
+  reg                     frame_pauli_reg;
+  reg [`KUF_STREAM_W-1:0] frame_stream_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      period_reg <= PERIOD_RESET;
+      frame_word_reg <= {SEL_WORD_W{1'b0}};
+      frame_pauli_reg <= 1'b0;
+      frame_stream_reg <= {`KUF_STREAM_W{1'b0}};
+    end else begin
+      if (write_period) begin
+        period_reg <= w_data_reg[PERIOD_W-1:0];
+      end
+      if (write_frame_sel) begin
+        frame_word_reg   <= w_data_reg[`KUF_FSEL_WORD_MSB:`KUF_FSEL_WORD_LSB];
+        frame_pauli_reg  <= w_data_reg[`KUF_FSEL_PAULI];
+        frame_stream_reg <= w_data_reg[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB];
+      end
+    end
+  end
+
+  // A period of zero runs the round timer as if it were one.
+  assign round_period = {
+    {(DATA_W - PERIOD_W) {1'b0}},
+    (period_reg == {PERIOD_W{1'b0}}) ? {{(PERIOD_W - 1) {1'b0}}, 1'b1} : period_reg
+  };
+  assign frame_rd_stream = frame_stream_reg;
+  assign frame_rd_pauli = frame_pauli_reg;
+  assign frame_rd_word = frame_word_reg;
+
+  // Counters
+  reg  [DATA_W-1:0] windows_reg;
+  reg  [DATA_W-1:0] clusters_reg;
+  reg  [DATA_W-1:0] grow_steps_reg;
+  reg  [DATA_W-1:0] drop_ovf_reg;
+  reg  [DATA_W-1:0] drop_frame_reg;
+  reg  [DATA_W-1:0] worst_cycles_reg;
+  reg  [DATA_W-1:0] worst_window_reg;
+  wire [DATA_W-1:0] windows_next;
+
+  assign windows_next = windows_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_counters) begin
+      windows_reg <= {DATA_W{1'b0}};
+      clusters_reg <= {DATA_W{1'b0}};
+      grow_steps_reg <= {DATA_W{1'b0}};
+      drop_ovf_reg <= {DATA_W{1'b0}};
+      drop_frame_reg <= {DATA_W{1'b0}};
+      worst_cycles_reg <= {DATA_W{1'b0}};
+      worst_window_reg <= {DATA_W{1'b0}};
+    end else begin
+      if (stat_window) begin
+        windows_reg <= windows_next;
+        if (stat_decode_cycles > worst_cycles_reg) begin
+          worst_cycles_reg <= stat_decode_cycles;
+          worst_window_reg <= windows_next;
+        end
+      end
+      if (stat_cluster) begin
+        clusters_reg <= clusters_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end
+      if (stat_grow_step) begin
+        grow_steps_reg <= grow_steps_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end
+      if (drop_overflow) begin
+        drop_ovf_reg <= drop_ovf_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end
+      if (drop_framing) begin
+        drop_frame_reg <= drop_frame_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // Read channel
+  reg               rvalid_reg;
+  reg  [DATA_W-1:0] rdata_reg;
+  reg  [DATA_W-1:0] read_value;
+  wire              read_now;
+
+  assign s_axil_arready = rst_n && !rvalid_reg;
+  assign read_now = s_axil_arvalid && s_axil_arready;
+  assign s_axil_rvalid = rst_n && rvalid_reg;
+  assign s_axil_rdata = rdata_reg;
+  assign s_axil_rresp = RESP_OKAY;
+
+  always @(*) begin
+    read_value = {DATA_W{1'b0}};
+    case (s_axil_araddr)
+      `KUF_REG_ID: read_value = `KUF_ID_VALUE;
+      `KUF_REG_VERSION: read_value = `KUF_VERSION_VALUE;
+      `KUF_REG_STATUS: begin
+        read_value[STICKY_W-1:0] = sticky_reg;
+        read_value[`KUF_ST_PENDING] = pend_valid_reg;
+        read_value[`KUF_ST_BUSY] = busy;
+      end
+      `KUF_REG_IRQ_MASK: read_value[STICKY_W-1:0] = irq_mask_reg;
+      `KUF_REG_CONFIG: read_value = config_reg;
+      `KUF_REG_ACTIVE: read_value = newest_set;
+      `KUF_REG_ROUND_PERIOD: read_value[PERIOD_W-1:0] = period_reg;
+      `KUF_REG_WINDOWS: read_value = windows_reg;
+      `KUF_REG_CLUSTERS: read_value = clusters_reg;
+      `KUF_REG_GROW_STEPS: read_value = grow_steps_reg;
+      `KUF_REG_DROP_OVF: read_value = drop_ovf_reg;
+      `KUF_REG_DROP_FRAME: read_value = drop_frame_reg;
+      `KUF_REG_WORST_CYC: read_value = worst_cycles_reg;
+      `KUF_REG_WORST_WIN: read_value = worst_window_reg;
+      `KUF_REG_OBSERVABLES: read_value[2*`KUF_STREAMS-1:0] = observables;
+      `KUF_REG_STAGGER: read_value[`KUF_STREAMS*`KUF_LAYER_W-1:0] = stagger_k;
+      `KUF_REG_FRAME_SEL: begin
+        read_value[`KUF_FSEL_WORD_MSB:`KUF_FSEL_WORD_LSB] = frame_word_reg;
+        read_value[`KUF_FSEL_PAULI] = frame_pauli_reg;
+        read_value[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB] = frame_stream_reg;
+      end
+      `KUF_REG_FRAME_DATA: read_value = frame_rd_data;
+      default: read_value = {DATA_W{1'b0}};
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_reg <= 1'b0;
+      rdata_reg  <= {DATA_W{1'b0}};
+    end else begin
+      if (read_now) begin
+        rvalid_reg <= 1'b1;
+        rdata_reg  <= read_value;
+      end else if (s_axil_rready) begin
+        rvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+endmodule

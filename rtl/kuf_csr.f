@@ -1,0 +1,1 @@
+rtl/csr/kuf_csr.v
