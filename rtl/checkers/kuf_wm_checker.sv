@@ -1,0 +1,246 @@
+// Window manager checker
+
+`include "kuf_defs.vh"
+
+module kuf_wm_checker #(
+    parameter CMD_DEPTH  = `KUF_CMD_DEPTH,
+    parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
+    parameter CPL_DEPTH  = `KUF_CPL_DEPTH
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     rnd_valid,
+    input wire [`KUF_STREAM_W-1:0] rnd_stream,
+    input wire                     rnd_eor,
+    input wire                     eor_mark_valid,
+    input wire [`KUF_STREAM_W-1:0] eor_mark_stream,
+    input wire                     rel_valid,
+    input wire [`KUF_STREAM_W-1:0] rel_stream,
+    input wire [ `KUF_LAYER_W-1:0] rel_count,
+    input wire                     wb_done,
+    input wire [`KUF_STREAM_W-1:0] wb_done_stream,
+    input wire [ `KUF_BASIS_W-1:0] wb_done_basis,
+    input wire                     desc_valid,
+    input wire                     desc_ready,
+    input wire [`KUF_STREAM_W-1:0] desc_stream,
+    input wire [ `KUF_BASIS_W-1:0] desc_basis,
+    input wire [   `KUF_SEQ_W-1:0] desc_first_seq,
+    input wire [ `KUF_LAYER_W-1:0] desc_layers,
+    input wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
+    input wire                     desc_final,
+    input wire                     cmd_valid,
+    input wire [   `KUF_CMD_W-1:0] cmd_code,
+    input wire                     acc_valid,
+    input wire [`KUF_ACC_OP_W-1:0] acc_op,
+    input wire                     peel_mode,
+    input wire                     token_valid,
+    input wire                     token_busy,
+    input wire                     cpl_active,
+    input wire                     phase_done,
+    input wire                     peel_start,
+    input wire                     peel_done
+);
+
+  localparam STREAMS = `KUF_STREAMS;
+  localparam SLOTS = `KUF_SLOTS_PER_STREAM;
+  localparam SLOT_W = `KUF_BUF_ADDR_W - `KUF_STREAM_W;
+  localparam HOLDOFF = CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH;
+  localparam SEQ_W = `KUF_SEQ_W;
+
+  // Issued toggles and completion history
+  int unsigned since_toggle;
+  int unsigned since_command;
+  int unsigned quiet_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_toggle  <= HOLDOFF;
+      since_command <= HOLDOFF;
+      quiet_cycles  <= 0;
+    end else begin
+      if (acc_valid && !peel_mode && acc_op == `KUF_ACC_TOGGLE_PAR) begin
+        since_toggle <= 0;
+      end else if (since_toggle < HOLDOFF) begin
+        since_toggle <= since_toggle + 1;
+      end
+      if (cmd_valid) begin
+        since_command <= 0;
+      end else if (since_command < HOLDOFF) begin
+        since_command <= since_command + 1;
+      end
+      quiet_cycles <= (cpl_active || token_valid || token_busy) ? 0 : quiet_cycles + 1;
+    end
+  end
+
+  phase_end_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_done |-> !cpl_active && !token_valid && !token_busy &&
+                     quiet_cycles >= CPL_DEPTH - 1);
+
+  phase_end_after_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_done |-> since_toggle >= HOLDOFF && since_command >= HOLDOFF);
+
+  no_token_in_peel :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_mode |-> !token_busy);
+
+  // Own copy of the stream state
+  logic [SLOTS-1:0] eor_shadow[STREAMS];
+  logic [`KUF_SEQ_W-1:0] noticed[STREAMS];
+  logic [`KUF_SEQ_W-1:0] committed[STREAMS];
+  logic [`KUF_SEQ_W-1:0] released[STREAMS];
+  logic [`KUF_SEQ_W-1:0] last_first[STREAMS];
+  logic [`KUF_LAYER_W-1:0] last_layers[STREAMS];
+  logic [STREAMS-1:0] last_open;
+  logic [2*STREAMS-1:0] outstanding;
+
+  wire desc_fire = desc_valid && desc_ready;
+  wire [2:0] desc_index = {desc_stream, desc_basis == `KUF_BASIS_Z};
+  wire [2:0] done_index = {wb_done_stream, wb_done_basis == `KUF_BASIS_Z};
+
+  logic window_cut_ok;
+  logic window_new;
+  logic window_repeat;
+
+  always_comb begin
+    window_cut_ok = 1'b1;
+    for (int i = 0; i + 1 < desc_layers; i++) begin
+      if (eor_shadow[desc_stream][SLOT_W'(desc_first_seq+i)]) begin
+        window_cut_ok = 1'b0;
+      end
+    end
+    if (desc_final) begin
+      if (!eor_shadow[desc_stream][SLOT_W'(desc_first_seq + SEQ_W'(desc_layers) - 1)] ||
+          desc_commit_layers != desc_layers) begin
+        window_cut_ok = 1'b0;
+      end
+    end else if (desc_commit_layers >= desc_layers || desc_commit_layers == 0) begin
+      window_cut_ok = 1'b0;
+    end
+    if (desc_first_seq + SEQ_W'(desc_layers) > noticed[desc_stream]) begin
+      window_cut_ok = 1'b0;
+    end
+  end
+
+  assign window_new = (desc_first_seq == committed[desc_stream]);
+  assign window_repeat = last_open[desc_stream] && desc_basis == `KUF_BASIS_Z &&
+                         desc_first_seq == last_first[desc_stream] &&
+                         desc_layers == last_layers[desc_stream];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        noticed[s]   <= '0;
+        committed[s] <= '0;
+        released[s]  <= '0;
+      end
+      last_open   <= '0;
+      outstanding <= '0;
+    end else begin
+      if (rnd_valid) begin
+        eor_shadow[rnd_stream][SLOT_W'(noticed[rnd_stream])] <= rnd_eor;
+        noticed[rnd_stream] <= noticed[rnd_stream] + 1;
+      end
+      if (eor_mark_valid) begin
+        if (rnd_valid && rnd_stream == eor_mark_stream) begin
+          eor_shadow[eor_mark_stream][SLOT_W'(noticed[eor_mark_stream])] <= 1'b1;
+        end else if (noticed[eor_mark_stream] != 0) begin
+          eor_shadow[eor_mark_stream][SLOT_W'(noticed[eor_mark_stream]-1)] <= 1'b1;
+        end
+      end
+      if (desc_fire) begin
+        if (window_new) begin
+          committed[desc_stream]   <= committed[desc_stream] + SEQ_W'(desc_commit_layers);
+          last_first[desc_stream]  <= desc_first_seq;
+          last_layers[desc_stream] <= desc_layers;
+          last_open[desc_stream]   <= (desc_basis == `KUF_BASIS_X);
+        end else begin
+          last_open[desc_stream] <= 1'b0;
+        end
+      end
+      if (wb_done) begin
+        outstanding[done_index] <= 1'b0;
+      end
+      if (desc_fire) begin
+        outstanding[desc_index] <= 1'b1;
+      end
+      if (rel_valid) begin
+        released[rel_stream] <= released[rel_stream] + SEQ_W'(rel_count);
+      end
+    end
+  end
+
+  window_within_run :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> window_cut_ok);
+
+  window_committed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_fire |-> window_new || window_repeat);
+
+  release_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> released[rel_stream] + SEQ_W'(rel_count) <= committed[rel_stream]);
+
+  load_after_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_code == `KUF_CMD_LOAD |-> !outstanding[desc_index]);
+
+  write_back_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_done |-> outstanding[done_index]);
+
+  // Handshakes
+  desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_first_seq
+  ) && $stable(
+      desc_stream
+  ) && $stable(
+      desc_basis
+  ));
+
+  peel_once :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_start |-> peel_mode);
+
+  peel_done_in_peel :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> peel_mode);
+
+endmodule
+
+bind kuf_window_manager kuf_wm_checker #(
+    .CMD_DEPTH (CMD_DEPTH),
+    .PIPE_DEPTH(PIPE_DEPTH),
+    .CPL_DEPTH (CPL_DEPTH)
+) u_wm_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rnd_valid         (rnd_valid),
+    .rnd_stream        (rnd_stream),
+    .rnd_eor           (rnd_eor),
+    .eor_mark_valid    (eor_mark_valid),
+    .eor_mark_stream   (eor_mark_stream),
+    .rel_valid         (rel_valid),
+    .rel_stream        (rel_stream),
+    .rel_count         (rel_count),
+    .wb_done           (wb_done),
+    .wb_done_stream    (wb_done_stream),
+    .wb_done_basis     (wb_done_basis),
+    .desc_valid        (desc_valid),
+    .desc_ready        (desc_ready),
+    .desc_stream       (desc_stream),
+    .desc_basis        (desc_basis),
+    .desc_first_seq    (desc_first_seq),
+    .desc_layers       (desc_layers),
+    .desc_commit_layers(desc_commit_layers),
+    .desc_final        (desc_final),
+    .cmd_valid         (cmd_valid),
+    .cmd_code          (cmd_code),
+    .acc_valid         (acc_valid),
+    .acc_op            (acc_op),
+    .peel_mode         (peel_mode),
+    .token_valid       (token_valid),
+    .token_busy        (token_busy),
+    .cpl_active        (cpl_active),
+    .phase_done        (phase_done),
+    .peel_start        (peel_start),
+    .peel_done         (peel_done)
+);

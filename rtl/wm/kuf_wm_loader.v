@@ -1,0 +1,221 @@
+// Window loader
+//
+// We read a window's rows from the syndrome buffer in layer order and turn
+// each round into one load beat: the detection events in tile order and the
+// erasure image of the basis in array data positions. A small code needs one
+// row per layer. A large code needs its basis row, plus the first erasure row
+// with erasure on and the second one only at distance 17, whose last two data
+// rows spill past bit 255. Beats leave two cycles after the last row arrives.
+
+`include "kuf_defs.vh"
+
+module kuf_wm_loader (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                                     start,
+    input wire [                `KUF_STREAM_W-1:0] stream,
+    input wire [`KUF_BUF_ADDR_W-`KUF_STREAM_W-1:0] first_slot,
+    input wire [                 `KUF_LAYER_W-1:0] layers,
+    input wire [                  `KUF_DIST_W-1:0] distance,
+    input wire [                 `KUF_BASIS_W-1:0] basis,
+    input wire                                     erasure,
+
+    output wire                       br_valid,
+    output wire [`KUF_BUF_ADDR_W-1:0] br_addr,
+    input  wire                       br_ready,
+    input  wire                       br_rdata_valid,
+    input  wire [`KUF_BUF_DATA_W-1:0] br_rdata,
+
+    output wire                      load_valid,
+    output wire [  `KUF_LAYER_W-1:0] load_layer,
+    output wire [    `KUF_TILES-1:0] load_defect,
+    output wire [`KUF_DATA_BITS-1:0] load_erasure,
+    output wire                      load_last
+);
+
+  localparam SLOT_W = `KUF_BUF_ADDR_W - `KUF_STREAM_W;
+  localparam LAYER_W = `KUF_LAYER_W;
+  localparam DATA_COLS = `KUF_DATA_COLS;
+  localparam SMALL_DATA = `KUF_SMALL_DATA;
+  localparam ROW_BASIS = 2'd0;
+  localparam ROW_E0 = 2'd1;
+  localparam ROW_E1 = 2'd2;
+
+  // Request side
+  reg                          req_active_reg;
+  reg     [       LAYER_W-1:0] req_layer_reg;
+  reg     [        SLOT_W-1:0] req_slot_reg;
+  reg     [               1:0] req_row_reg;
+  reg     [ `KUF_STREAM_W-1:0] stream_reg;
+  reg     [       LAYER_W-1:0] layers_reg;
+  reg     [   `KUF_DIST_W-1:0] distance_reg;
+  reg                          basis_z_reg;
+  reg                          erasure_reg;
+  reg                          large_reg;
+  wire                         request_taken;
+  wire                         row_last;
+  wire    [               1:0] large_row;
+
+  // Response side
+  reg     [               1:0] tag_row_reg;
+  reg                          tag_last_reg;
+  reg     [       LAYER_W-1:0] tag_layer_reg;
+  reg     [    `KUF_TILES-1:0] defect_hold_reg;
+  reg     [`KUF_DATA_BITS-1:0] physical_hold_reg;
+  reg                          hold_valid_reg;
+  reg     [       LAYER_W-1:0] hold_layer_reg;
+  reg     [    `KUF_TILES-1:0] small_defect;
+  reg     [`KUF_DATA_BITS-1:0] small_physical;
+
+  // Beat
+  reg                          beat_valid_reg;
+  reg     [       LAYER_W-1:0] beat_layer_reg;
+  reg     [    `KUF_TILES-1:0] beat_defect_reg;
+  reg     [`KUF_DATA_BITS-1:0] beat_erasure_reg;
+  reg     [`KUF_DATA_BITS-1:0] image;
+
+  integer                      r;
+  integer                      m;
+  integer                      a;
+  integer                      b;
+  integer                      d;
+
+  // Request sequence
+  assign request_taken = req_active_reg && br_ready;
+  assign row_last = !large_reg || !erasure_reg || (req_row_reg == ROW_E1) ||
+                    (req_row_reg == ROW_E0 && distance_reg != `KUF_DIST_MAX);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_active_reg <= 1'b0;
+    end else if (start) begin
+      req_active_reg <= 1'b1;
+    end else if (request_taken && row_last && req_layer_reg == layers_reg - 1'b1) begin
+      req_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      stream_reg <= stream;
+      layers_reg <= layers;
+      distance_reg <= distance;
+      basis_z_reg <= (basis == `KUF_BASIS_Z);
+      erasure_reg <= erasure;
+      large_reg <= (distance > `KUF_SMALL_DIST_MAX);
+      req_layer_reg <= {LAYER_W{1'b0}};
+      req_slot_reg <= first_slot;
+      req_row_reg <= ROW_BASIS;
+    end else if (request_taken) begin
+      if (row_last) begin
+        req_layer_reg <= req_layer_reg + 1'b1;
+        req_slot_reg  <= req_slot_reg + 1'b1;
+        req_row_reg   <= ROW_BASIS;
+      end else begin
+        req_row_reg <= req_row_reg + 1'b1;
+      end
+    end
+  end
+
+  assign large_row = (req_row_reg == ROW_E0) ? `KUF_LARGE_ROW_E0 :
+                     (req_row_reg == ROW_E1) ? `KUF_LARGE_ROW_E1 :
+                     basis_z_reg ? `KUF_LARGE_ROW_Z : `KUF_LARGE_ROW_X;
+  assign br_valid = req_active_reg;
+  assign br_addr = large_reg ? {req_slot_reg, large_row} : {stream_reg, req_slot_reg};
+
+  // Response tag
+  always @(posedge clk) begin
+    if (request_taken) begin
+      tag_row_reg   <= req_row_reg;
+      tag_last_reg  <= row_last;
+      tag_layer_reg <= req_layer_reg;
+    end
+  end
+
+  // Small row: events at 4r + m go to tile 8r + m, erasures from stride 9 to stride 17
+  always @(*) begin
+    small_defect = {`KUF_TILES{1'b0}};
+    for (r = 0; r < `KUF_SMALL_ROWS; r = r + 1) begin
+      for (m = 0; m < `KUF_SMALL_SLOTS; m = m + 1) begin
+        small_defect[r*`KUF_SLOTS+m] = basis_z_reg ?
+            br_rdata[`KUF_SMALL_Z_LSB+r*`KUF_SMALL_SLOTS+m] :
+            br_rdata[`KUF_SMALL_X_LSB+r*`KUF_SMALL_SLOTS+m];
+      end
+    end
+    small_physical = {`KUF_DATA_BITS{1'b0}};
+    for (a = 0; a < SMALL_DATA; a = a + 1) begin
+      for (b = 0; b < SMALL_DATA; b = b + 1) begin
+        small_physical[a*DATA_COLS+b] = erasure_reg && br_rdata[`KUF_SMALL_E_LSB+a*SMALL_DATA+b];
+      end
+    end
+  end
+
+  // Row capture
+  always @(posedge clk) begin
+    if (br_rdata_valid) begin
+      if (!large_reg) begin
+        defect_hold_reg   <= small_defect;
+        physical_hold_reg <= small_physical;
+      end else if (tag_row_reg == ROW_BASIS) begin
+        defect_hold_reg   <= br_rdata[`KUF_TILES-1:0];
+        physical_hold_reg <= {`KUF_DATA_BITS{1'b0}};
+      end else if (tag_row_reg == ROW_E0) begin
+        physical_hold_reg[`KUF_BUF_DATA_W-1:0] <= br_rdata;
+      end else begin
+        physical_hold_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W] <=
+            br_rdata[`KUF_DATA_BITS-`KUF_BUF_DATA_W-1:0];
+      end
+      hold_layer_reg <= tag_layer_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= br_rdata_valid && tag_last_reg;
+    end
+  end
+
+  // Erasure image of the basis: Z puts physical (r, c) at array (d - 1 - c, r)
+  always @(*) begin
+    image = physical_hold_reg;
+    if (basis_z_reg) begin
+      image = {`KUF_DATA_BITS{1'b0}};
+      for (d = `KUF_DIST_MIN; d <= `KUF_DIST_MAX; d = d + 2) begin
+        if (distance_reg == d[`KUF_DIST_W-1:0]) begin
+          for (a = 0; a < d; a = a + 1) begin
+            for (b = 0; b < d; b = b + 1) begin
+              image[a*DATA_COLS+b] = physical_hold_reg[b*DATA_COLS+(d-1-a)];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+    end else begin
+      beat_valid_reg <= hold_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_valid_reg) begin
+      beat_layer_reg   <= hold_layer_reg;
+      beat_defect_reg  <= defect_hold_reg;
+      beat_erasure_reg <= image;
+    end
+  end
+
+  assign load_valid = beat_valid_reg;
+  assign load_layer = beat_layer_reg;
+  assign load_defect = beat_defect_reg;
+  assign load_erasure = beat_erasure_reg;
+  assign load_last = beat_valid_reg && (beat_layer_reg == layers_reg - 1'b1);
+
+endmodule
