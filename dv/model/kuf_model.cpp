@@ -1,0 +1,316 @@
+// Stream-level reference model: ingest, windows, commit and frames
+#include <algorithm>
+#include <sstream>
+
+#include "kuf_model.h"
+
+namespace kuf {
+
+std::string Config::check() const {
+  if (distance < kDistanceMin || distance > kDistanceMax || distance % 2 == 0) {
+    return "distance must be odd, 3 to 17";
+  }
+  if (window < kWindowMin || window > kWindowMax || window % 2 != 0) {
+    return "window must be even, 2 to 34";
+  }
+  if (streams < 1 || streams > kStreams) return "streams must be 1 to 4";
+  if (streams > 1 && distance > kSmallDistanceMax) {
+    return "more than one stream needs distance 9 or below";
+  }
+  if (basis != Basis::X && basis != Basis::Z && basis != Basis::Both) return "bad basis";
+  if (round_period == 0) return "round period must be non-zero";
+  return "";
+}
+
+bool Config::same_format(const Config& other) const {
+  return distance == other.distance && erasure == other.erasure && streams == other.streams;
+}
+
+const char* phase_name(Phase phase) {
+  switch (phase) {
+    case Phase::Load:
+      return "LOAD";
+    case Phase::Merge:
+      return "MERGE";
+    case Phase::Odd:
+      return "ODD";
+    case Phase::Grow:
+      return "GROW";
+  }
+  return "?";
+}
+
+std::string word_to_string(uint32_t word) {
+  std::ostringstream out;
+  out << "root=" << (word & kWordRootMask) << " half=";
+  for (int port = 0; port < kPorts; ++port) out << ((word >> (kWordHalfLsb + port)) & 1);
+  out << " bhalf=" << ((word >> kWordBhalf) & 1) << " defect=" << ((word >> kWordDefect) & 1)
+      << " parity=" << ((word >> kWordParity) & 1) << " erasure=" << ((word >> kWordErasure) & 1)
+      << " busy=" << ((word >> kWordBusy) & 1);
+  return out.str();
+}
+
+Model::Model(const Config& config) {
+  if (!config.valid()) throw ModelError("model: invalid initial config: " + config.check());
+  current_ = std::make_shared<Config>(config);
+  reset();
+  *current_ = config;
+}
+
+void Model::reset() {
+  current_ = std::make_shared<Config>();
+  pending_.reset();
+  for (int s = 0; s < kStreams; ++s) {
+    streams_[s] = Stream();
+    streams_[s].reference[0].assign(kTiles, 0);
+    streams_[s].reference[1].assign(kTiles, 0);
+    streams_[s].frame[0].assign(kDataBits, 0);
+    streams_[s].frame[1].assign(kDataBits, 0);
+    records_[s].clear();
+  }
+  stats_.clear();
+  dropped_[0] = dropped_[1] = 0;
+  timer_cycle_ = 0;
+  timer_count_ = 0;
+  phase_g_ = 0;
+}
+
+void Model::advance_to(uint64_t cycle) {
+  if (cycle <= timer_cycle_) return;
+  const uint64_t period = current_->round_period;
+  const uint64_t half = static_cast<uint64_t>(current_->window / 2);
+  const uint64_t total = timer_count_ + (cycle - timer_cycle_);
+  uint64_t advances = total / period;
+  timer_count_ = total % period;
+  timer_cycle_ = cycle;
+  if (advances == 0) return;
+  uint64_t g = static_cast<uint64_t>(phase_g_);
+  if (g >= half) {
+    g = 0;
+    --advances;
+  }
+  phase_g_ = static_cast<int>((g + advances) % half);
+}
+
+bool Model::write_config(const Config& config) {
+  if (!config.valid()) return false;
+  if (!config.same_format(*current_)) {
+    pending_ = std::make_shared<Config>(config);
+    return true;
+  }
+  // Non-format change: the newest epoch changes in place
+  *current_ = config;
+  pending_.reset();
+  for (int s = 0; s < kStreams; ++s) try_windows(s);
+  return true;
+}
+
+void Model::apply_pending() {
+  if (!pending_) return;
+  for (int s = 0; s < kStreams; ++s) {
+    if (streams_[s].open_run) return;
+  }
+  current_ = pending_;
+  pending_.reset();
+}
+
+const std::vector<uint8_t>& Model::frame(int stream, Basis pauli) const {
+  return streams_[stream].frame[pauli == Basis::Z ? 1 : 0];
+}
+
+bool Model::observable(int stream, Basis basis) const {
+  return streams_[stream].observable[basis == Basis::Z ? 1 : 0];
+}
+
+bool Model::pop_record(int stream, Record& record) {
+  if (records_[stream].empty()) return false;
+  record = std::move(records_[stream].front());
+  records_[stream].pop_front();
+  return true;
+}
+
+void Model::push_round(int stream, const RoundInput& round) {
+  if (stream < 0 || stream >= kStreams) throw ModelError("push_round: bad stream");
+  advance_to(round.cycle);
+  apply_pending();
+  const Config& config = *current_;
+  if (stream >= config.streams) throw ModelError("push_round: stream above the stream count");
+  const Geometry geometry(config.distance);
+  const size_t stabilizers = static_cast<size_t>(geometry.code_tiles());
+  if (round.x.size() != stabilizers || round.z.size() != stabilizers) {
+    throw ModelError("push_round: stabilizer vectors must hold (d*d-1)/2 bits");
+  }
+  const size_t qubits = static_cast<size_t>(config.distance * config.distance);
+  if (config.erasure ? round.erasure.size() != qubits : !round.erasure.empty()) {
+    throw ModelError("push_round: erasure vector must hold d*d flags exactly when erasure is on");
+  }
+  Stream& st = streams_[stream];
+
+  // Detection events against the previous accepted round
+  Buffered entry;
+  entry.seq = st.next_seq++;
+  entry.epoch = current_;
+  entry.end_of_run = round.final;
+  for (int basis = 0; basis < 2; ++basis) {
+    const std::vector<uint8_t>& raw = basis == 0 ? round.x : round.z;
+    for (size_t index = 0; index < stabilizers; ++index) {
+      const int tile = geometry.tile_of_index(static_cast<int>(index));
+      const uint8_t bit = raw[index] & 1;
+      entry.events[basis][tile] = (bit ^ st.reference[basis][tile]) != 0;
+      st.reference[basis][tile] = round.final ? 0 : bit;
+    }
+    if (round.final) st.reference[basis].assign(kTiles, 0);
+  }
+  for (size_t q = 0; q < round.erasure.size(); ++q) entry.erasure[q] = round.erasure[q] & 1;
+
+  // Stagger of a new run
+  if (st.run_start_next) {
+    const int half = config.window / 2;
+    const int g = phase_g_ < half ? phase_g_ : 0;
+    const int offset = (stream * config.window / 8) % half;
+    int k = (g - offset) % half;
+    if (k < 0) k += half;
+    if (st.forced_stagger >= 0) k = st.forced_stagger;
+    st.stagger = k;
+    st.first_window = true;
+    st.run_start_next = false;
+  }
+  st.open_run = !round.final;
+  if (round.final) st.run_start_next = true;
+  st.rounds.push_back(entry);
+  try_windows(stream);
+}
+
+void Model::drop_round(int stream, DropCause cause, bool final, uint64_t cycle) {
+  advance_to(cycle);
+  apply_pending();
+  ++dropped_[static_cast<int>(cause)];
+  if (stream < 0 || stream >= kStreams || !final) return;
+  Stream& st = streams_[stream];
+  st.reference[0].assign(kTiles, 0);
+  st.reference[1].assign(kTiles, 0);
+  if (!st.open_run || st.rounds.empty()) return;
+  if (!st.rounds.back().end_of_run) st.rounds.back().end_of_run = true;
+  st.open_run = false;
+  st.run_start_next = true;
+  try_windows(stream);
+}
+
+void Model::try_windows(int stream) {
+  Stream& st = streams_[stream];
+  for (;;) {
+    if (st.rounds.empty()) return;
+    const Config& config = *st.rounds.front().epoch;
+    const int half = config.window / 2;
+    const int stagger = st.first_window ? std::min(st.stagger, half - 1) : 0;
+    const int nominal = std::max(1, config.window - stagger);
+    const size_t limit = std::min(st.rounds.size(), static_cast<size_t>(nominal));
+    size_t end = limit;
+    for (size_t index = 0; index < limit; ++index) {
+      if (st.rounds[index].end_of_run) {
+        end = index;
+        break;
+      }
+    }
+    if (end < limit) {
+      const int layers = static_cast<int>(end) + 1;
+      decode_window(stream, static_cast<size_t>(layers), layers, true);
+      continue;
+    }
+    if (st.rounds.size() < static_cast<size_t>(nominal)) return;
+    const int commit = std::min(nominal, std::max(1, half - stagger));
+    decode_window(stream, static_cast<size_t>(nominal), commit, false);
+  }
+}
+
+void Model::decode_window(int stream, size_t layers, int commit_layers, bool final) {
+  Stream& st = streams_[stream];
+  const Config config = *st.rounds.front().epoch;
+  const int d = config.distance;
+  const Geometry geometry(d);
+  const bool first_of_run = st.first_window;
+  if (first_of_run) {
+    for (int pauli = 0; pauli < 2; ++pauli) st.frame[pauli].assign(d * d, 0);
+    st.observable[0] = st.observable[1] = false;
+  }
+
+  for (int basis = 0; basis < 2; ++basis) {
+    if (config.basis != Basis::Both && static_cast<int>(config.basis) != basis) continue;
+    const Basis b = basis == 0 ? Basis::X : Basis::Z;
+    WindowSpec spec;
+    spec.distance = d;
+    spec.layers = static_cast<int>(layers);
+    spec.commit_layers = commit_layers;
+    spec.final = final;
+    spec.code_capacity = config.code_capacity;
+    for (size_t l = 0; l < layers; ++l) {
+      spec.defects.push_back(st.rounds[l].events[basis]);
+      if (!config.erasure) continue;
+      DataBits image;
+      for (int r = 0; r < d; ++r) {
+        for (int c = 0; c < d; ++c) {
+          if (st.rounds[l].erasure[r * d + c]) image.set(geometry.array_position(b, r, c));
+        }
+      }
+      spec.erasures.push_back(image);
+    }
+    WindowDecoder decoder(spec, static_cast<bool>(on_window) && !measure_costs_);
+    decoder.set_measure_costs(measure_costs_);
+    decoder.run();
+    const WindowResult& result = decoder.result();
+    if (!final && commit_layers < static_cast<int>(layers)) {
+      st.rounds[commit_layers].events[basis] ^= result.writeback;
+    }
+
+    // Frame of the other Pauli: the X graph finds Z errors
+    std::vector<uint8_t>& frame = st.frame[basis == 0 ? 1 : 0];
+    for (int l = 0; l < commit_layers; ++l) {
+      Record rec;
+      rec.stream = stream;
+      rec.basis = b;
+      rec.seq = st.rounds[l].seq;
+      rec.distance = d;
+      rec.logical = config.logical_output;
+      rec.mask.assign(d * d, 0);
+      for (int a = 0; a < d; ++a) {
+        for (int c = 0; c < d; ++c) {
+          if (result.masks[l][a * kDataCols + c]) rec.mask[geometry.physical_index(b, a, c)] = 1;
+        }
+      }
+      bool flip = false;
+      bool observable = false;
+      for (int q = 0; q < d * d; ++q) {
+        frame[q] ^= rec.mask[q];
+        const bool support = basis == 0 ? (q % d == 0) : (q < d);
+        if (!support) continue;
+        flip ^= rec.mask[q] != 0;
+        observable ^= frame[q] != 0;
+      }
+      rec.flip = flip;
+      rec.observable = observable;
+      st.observable[basis] = observable;
+      records_[stream].push_back(std::move(rec));
+    }
+
+    WindowStats stat;
+    stat.stream = stream;
+    stat.basis = b;
+    stat.first_seq = st.rounds.front().seq;
+    stat.distance = d;
+    stat.layers = static_cast<int>(layers);
+    stat.commit_layers = commit_layers;
+    stat.final = final;
+    stat.first_of_run = first_of_run;
+    stat.growth_steps = result.growth_steps;
+    stat.clusters = result.clusters;
+    stat.peel_entries = result.peel_entries;
+    stats_.push_back(stat);
+    if (on_window) on_window(stream, b, decoder);
+  }
+
+  for (int l = 0; l < commit_layers; ++l) st.rounds.pop_front();
+  st.pointer += static_cast<uint32_t>(commit_layers);
+  st.first_window = final;
+}
+
+}  // namespace kuf

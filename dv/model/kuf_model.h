@@ -1,0 +1,341 @@
+// Keelung-UF transaction-level reference model
+#ifndef KUF_MODEL_H
+#define KUF_MODEL_H
+
+#include <array>
+#include <bitset>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+namespace kuf {
+
+// Array geometry and word fields, mirrored from the shared RTL header
+constexpr int kRows = 18;
+constexpr int kSlots = 8;
+constexpr int kTiles = 144;
+constexpr int kMaxLayers = 34;
+constexpr int kPorts = 6;
+constexpr int kLinks = 4;
+constexpr int kDataRows = 17;
+constexpr int kDataCols = 17;
+constexpr int kDataBits = 289;
+constexpr int kStreams = 4;
+constexpr int kDistanceMin = 3;
+constexpr int kDistanceMax = 17;
+constexpr int kSmallDistanceMax = 9;
+constexpr int kWindowMin = 2;
+constexpr int kWindowMax = 34;
+
+constexpr int kPortNW = 0;
+constexpr int kPortNE = 1;
+constexpr int kPortSW = 2;
+constexpr int kPortSE = 3;
+constexpr int kPortUp = 4;
+constexpr int kPortDown = 5;
+
+enum Role : uint8_t { kRoleOff = 0, kRoleNeighbour = 1, kRoleBoundary = 2 };
+
+constexpr int kWordRootLsb = 0;
+constexpr uint32_t kWordRootMask = 0x1fff;
+constexpr int kWordHalfLsb = 13;
+constexpr int kWordDefect = 19;
+constexpr int kWordParity = 20;
+constexpr int kWordErasure = 21;
+constexpr int kWordBusy = 22;
+constexpr int kWordBhalf = 23;
+
+enum class Basis : uint8_t { X = 0, Z = 1, Both = 2 };
+enum class DropCause : uint8_t { Overflow = 0, Framing = 1 };
+enum class Phase : uint8_t { Load, Merge, Odd, Grow };
+
+using TileBits = std::bitset<kTiles>;
+using DataBits = std::bitset<kDataBits>;
+
+// Invariant or usage failure inside the model
+class ModelError : public std::runtime_error {
+ public:
+  explicit ModelError(const std::string& what) : std::runtime_error(what) {}
+};
+
+// Run-time configuration (the CONFIG register plus the round period)
+struct Config {
+  int distance = 17;
+  int window = 34;
+  Basis basis = Basis::Both;
+  bool code_capacity = false;
+  bool erasure = false;
+  int streams = 1;
+  bool logical_output = false;
+  uint32_t round_period = 575;
+
+  // Empty when valid, else the reason BAD_CONFIG is raised
+  std::string check() const;
+  bool valid() const { return check().empty(); }
+  bool same_format(const Config& other) const;
+};
+
+// Tile roles, neighbours and data positions of one distance
+class Geometry {
+ public:
+  explicit Geometry(int distance);
+
+  int distance() const { return distance_; }
+  int code_tiles() const { return static_cast<int>(order_.size()); }
+  bool in_code(int tile) const { return in_code_[tile]; }
+
+  // Spatial ports 0..3 only; time-port roles depend on the window
+  Role role(int tile, int port) const { return role_[tile][port]; }
+  int neighbour(int tile, int port) const { return neighbour_[tile][port]; }
+  int data_position(int tile, int port) const { return data_[tile][port]; }
+
+  // Packet (array) order: rows 0..d, slots 0..(d-3)/2, row major
+  int tile_of_index(int index) const { return order_[index]; }
+  int index_of_tile(int tile) const { return index_[tile]; }
+
+  // Array data position a * 17 + b of physical qubit (r, c) in a basis
+  int array_position(Basis basis, int r, int c) const;
+  // Physical index r * d + c of array data position (a, b)
+  int physical_index(Basis basis, int a, int b) const;
+
+  // Tiles whose stabilizer contains array data position a * 17 + b
+  const std::vector<int>& tiles_of_position(int position) const {
+    return position_tiles_[position];
+  }
+
+ private:
+  int distance_;
+  std::array<bool, kTiles> in_code_{};
+  std::array<std::array<Role, kLinks>, kTiles> role_{};
+  std::array<std::array<int, kLinks>, kTiles> neighbour_{};
+  std::array<std::array<int, kLinks>, kTiles> data_{};
+  std::vector<int> order_;
+  std::array<int, kTiles> index_{};
+  std::vector<std::vector<int>> position_tiles_;
+};
+
+// One window as the array sees it
+struct WindowSpec {
+  int distance = 17;
+  int layers = 1;
+  int commit_layers = 1;
+  bool final = true;
+  bool code_capacity = false;
+  std::vector<TileBits> defects;   // per layer, tile order
+  std::vector<DataBits> erasures;  // per layer, array data positions (a * 17 + b); may be empty
+};
+
+struct PhaseState {
+  Phase phase;
+  int step;  // growth step the phase belongs to (LOAD and the first MERGE are step 0)
+  std::vector<uint32_t> words;  // layer * 144 + tile, 24-bit word layout
+  bool odd_exists;  // after MERGE: some cluster with a non-zero root is odd
+};
+
+struct PeelEdge {
+  int layer;
+  int tile;
+  int port;  // as seen from the child vertex
+  bool operator==(const PeelEdge& o) const {
+    return layer == o.layer && tile == o.tile && port == o.port;
+  }
+};
+
+struct WindowResult {
+  std::vector<DataBits> masks;  // per commit layer, array data positions
+  TileBits writeback;           // toggles of the first buffer layer, tile order
+  int growth_steps = 0;
+  int clusters = 0;             // clusters peeled
+  int peel_entries = 0;         // BFS list entries over all peeled clusters
+  int peel_depth_sum = 0;      // BFS depth summed over peeled clusters
+  int merge_phases = 0;
+  int odd_phases = 0;
+};
+
+// Decodes one window with exactly the phase sequence of the array
+class WindowDecoder {
+ public:
+  explicit WindowDecoder(const WindowSpec& spec, bool keep_phases = true);
+
+  // Full sequence: LOAD, then MERGE (ODD, GROW, MERGE)* , PEEL, commit
+  void run();
+
+  // Single steps, in the order run() calls them
+  void load();
+  bool merge();  // returns odd_exists
+  void odd();
+  void grow();
+  void peel();
+  void commit();
+  void check_invariants() const;  // throws ModelError
+
+  const WindowSpec& spec() const { return spec_; }
+  const Geometry& geometry() const { return geometry_; }
+  Role role(int layer, int tile, int port) const;
+  int neighbour_id(int layer, int tile, int port) const;  // 0 for boundary, -1 for off
+  uint32_t word(int layer, int tile) const;
+  bool fully_grown(int layer, int tile, int port) const;
+  const std::vector<PhaseState>& phases() const { return phases_; }
+  const std::vector<PeelEdge>& edges() const { return edges_; }
+  const WindowResult& result() const { return result_; }
+
+  // Cost inputs for the throughput estimate
+  struct PhaseCost {
+    Phase phase;
+    int hops;        // longest propagation in links and time steps
+    int max_tile_work;  // most vertex-layers one tile handles in the phase
+    int tokens;      // parity tokens sent to a non-boundary root (MERGE)
+  };
+  void set_measure_costs(bool on) { measure_costs_ = on; }
+  const std::vector<PhaseCost>& costs() const { return costs_; }
+  int peel_max_depth() const { return peel_max_depth_; }
+
+ private:
+  int vertex(int layer, int tile) const { return layer * kTiles + tile; }
+  void record(Phase phase);
+  void components(std::vector<int>& root_of, std::vector<uint8_t>& parity_of) const;
+
+  WindowSpec spec_;
+  Geometry geometry_;
+  bool keep_phases_;
+  int vertices_;
+  int step_ = 0;
+  std::vector<uint32_t> root_;
+  std::vector<uint8_t> half_;
+  std::vector<uint8_t> bhalf_;
+  std::vector<uint8_t> defect_;
+  std::vector<uint8_t> parity_;
+  std::vector<uint8_t> erasure_;
+  std::vector<uint8_t> busy_;
+  std::vector<uint8_t> cluster_parity_;  // per vertex: parity of its cluster after MERGE
+  std::vector<uint32_t> previous_root_;
+  bool odd_exists_ = false;
+  bool grown_ = false;
+  std::vector<uint8_t> visited_;
+  std::vector<PhaseState> phases_;
+  std::vector<PeelEdge> edges_;
+  WindowResult result_;
+  std::vector<PhaseCost> costs_;
+  int peel_max_depth_ = 0;
+  bool measure_costs_ = false;
+  int cluster_hops(const std::vector<int>& root_of, bool odd_only) const;
+};
+
+// Stream-level input and output
+struct RoundInput {
+  std::vector<uint8_t> x;        // raw X stabilizers, packet order, (d*d-1)/2
+  std::vector<uint8_t> z;        // raw Z stabilizers, packet order, (d*d-1)/2
+  std::vector<uint8_t> erasure;  // d*d flags, physical order r*d + c; empty when off
+  bool final = false;
+  uint64_t cycle = 0;  // cycle the round is written to the buffer, from the end of reset
+};
+
+struct Record {
+  int stream = 0;
+  Basis basis = Basis::X;
+  uint32_t seq = 0;
+  int distance = 0;
+  bool logical = false;
+  std::vector<uint8_t> mask;  // d*d, physical order r*d + c
+  bool flip = false;
+  bool observable = false;
+};
+
+struct WindowStats {
+  int stream = 0;
+  Basis basis = Basis::X;
+  uint32_t first_seq = 0;
+  int distance = 0;
+  int layers = 0;
+  int commit_layers = 0;
+  bool final = false;
+  bool first_of_run = false;
+  int growth_steps = 0;
+  int clusters = 0;
+  int peel_entries = 0;
+};
+
+class Model {
+ public:
+  explicit Model(const Config& config = Config());
+
+  // CONFIG write: false (BAD_CONFIG) leaves everything unchanged
+  bool write_config(const Config& config);
+  bool format_pending() const { return pending_ != nullptr; }
+  const Config& config() const { return *current_; }
+
+  // Ingest events in the order the block sees them
+  void push_round(int stream, const RoundInput& round);
+  void drop_round(int stream, DropCause cause, bool final, uint64_t cycle = 0);
+  // Moves the round timer forward to a cycle counted from the end of reset
+  void advance_to(uint64_t cycle);
+  int round_phase() const { return phase_g_; }
+  void reset();
+
+  // Outputs
+  bool pop_record(int stream, Record& record);
+  size_t pending_records(int stream) const { return records_[stream].size(); }
+  const std::vector<WindowStats>& window_stats() const { return stats_; }
+  void clear_window_stats() { stats_.clear(); }
+  const std::vector<uint8_t>& frame(int stream, Basis pauli) const;  // Basis::X = X frame
+  bool observable(int stream, Basis basis) const;
+  int stagger(int stream) const { return streams_[stream].stagger; }
+  uint32_t next_seq(int stream) const { return streams_[stream].next_seq; }
+  uint64_t dropped(DropCause cause) const { return dropped_[static_cast<int>(cause)]; }
+
+  // Called with every decoded window, after commit
+  std::function<void(int stream, Basis basis, const WindowDecoder&)> on_window;
+  // Collects the phase costs of every decoded window
+  void set_measure_costs(bool on) { measure_costs_ = on; }
+  // Forces k of the next run of a stream (-1: from the round timer)
+  void force_stagger(int stream, int k) { streams_[stream].forced_stagger = k; }
+
+ private:
+  struct Buffered {
+    uint32_t seq;
+    std::shared_ptr<Config> epoch;
+    TileBits events[2];  // X, Z, tile order
+    DataBits erasure;    // physical r*d + c
+    bool end_of_run;
+  };
+  struct Stream {
+    std::vector<uint8_t> reference[2];
+    uint32_t next_seq = 0;
+    uint32_t pointer = 0;
+    std::deque<Buffered> rounds;  // seq >= pointer
+    bool open_run = false;        // a round of an unfinished run is buffered
+    bool run_start_next = true;   // next accepted round starts a run
+    bool first_window = true;     // next window is the first of its run
+    int stagger = 0;
+    int forced_stagger = -1;
+    std::vector<uint8_t> frame[2];  // X, Z; physical order
+    bool observable[2] = {false, false};  // X-basis, Z-basis
+  };
+
+  void apply_pending();
+  void try_windows(int stream);
+  void decode_window(int stream, size_t layers, int commit_layers, bool final);
+
+  std::shared_ptr<Config> current_;
+  std::shared_ptr<Config> pending_;
+  std::array<Stream, kStreams> streams_;
+  std::array<std::deque<Record>, kStreams> records_;
+  std::vector<WindowStats> stats_;
+  uint64_t dropped_[2] = {0, 0};
+  uint64_t timer_cycle_ = 0;
+  uint64_t timer_count_ = 0;
+  int phase_g_ = 0;
+  bool measure_costs_ = false;
+};
+
+// Helpers for testbenches
+std::string word_to_string(uint32_t word);
+const char* phase_name(Phase phase);
+
+}  // namespace kuf
+
+#endif
