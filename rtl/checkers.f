@@ -2,3 +2,4 @@ rtl/checkers/kuf_ingest_checker.sv
 rtl/checkers/kuf_buffer_checker.sv
 rtl/checkers/kuf_csr_checker.sv
 rtl/checkers/kuf_wm_checker.sv
+rtl/checkers/kuf_peel_checker.sv

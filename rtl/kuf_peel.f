@@ -1,0 +1,4 @@
+rtl/common/kuf_ram_sp.v
+rtl/common/kuf_vertex_split.v
+rtl/peel/kuf_peel_cam.v
+rtl/peel/kuf_peel.v
