@@ -37,3 +37,8 @@ test: $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
+
+# Tile logic cells on the ASAP7 mapping against the area target
+.PHONY: tile-area
+tile-area:
+	syn/tile_area.sh $(BUILD)/tile_area
