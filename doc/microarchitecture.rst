@@ -48,8 +48,17 @@ and round ``seq`` of a stream lives in slot ``seq % 64``.
   physical data-qubit coordinates.
 * Large codes (distance 11 and above, stream 0 only) use four rows per round
   at ``4 * slot + k``: row 0 holds X events at tile index ``t``, row 1 Z
-  events at ``t``, rows 2 and 3 the erasure flags at ``17a + b`` (position
-  ``n`` in row ``2 + n / 256``, bit ``n % 256``), physical coordinates.
+  events at ``t``, and row 2 the erasure flags at position ``n = 17a + b``
+  (bit ``n``) in physical coordinates. Only distance 17 has positions past
+  255, and flag ``n`` of those is stored twice, at bit ``144 + n - 256`` of
+  row 0 and of row 1. Row 3 is unused and written as zero.
+
+Every layer load thus takes at most two row reads, the basis row and, with
+erasure on, row 2. For example the flag of physical data qubit (16, 5) at
+distance 17 is position 277, so it sits at bit 165 of both event rows. The
+spill field ``[144 +: 33]`` is zero with erasure off and below distance 17.
+The write-back toggles bits below 144 only, so it leaves the spill field
+alone.
 
 Events are stored after the XOR with the previous round. Erasure flags are
 stored raw and the loader rotates them for the Z basis.
@@ -99,6 +108,64 @@ Exported localparams: ``CMD_DEPTH``, ``PIPE_DEPTH``, ``CPL_DEPTH``,
 ``ACC_LATENCY``, ``MIN_DEPTH``. Their full-size values are mirrored in the
 header as ``KUF_*_DEPTH`` and the window manager takes them as parameters.
 
+Every tree of the array has fan-out or fan-in four and a register at every
+level, so each one is ``LEVELS = ceil(log4(TILES))`` registers deep: four for
+the full array (144, 36, 9, 3, 1) and two for the 3x3x4 instance. The
+command tree carries the command, the configuration, the load and access
+fields and ``min_mode`` to every tile through the same number of registers,
+so fields that enter the array in one cycle reach every tile together. The
+per-tile load data (``load_defect`` and ``load_erasure``) only needs the same
+delay and runs through a plain pipeline. Each tile takes the erasure bits of
+its four spatial ports from the array data positions given in "Conventions
+fixed here", and a port outside the image reads zero.
+
+.. csv-table::
+   :header: Localparam, Full array, 3x3x4, Meaning
+
+   CMD_DEPTH, 4, 2, cycles from an array input to every tile's input
+   PIPE_DEPTH, 2, 2, tile pipeline: cycles from a tile input to the written layer word and the registered response
+   CPL_DEPTH, 4, 2, cycles from a tile's completion flags to ``cpl_active`` and ``cpl_odd``
+   ACC_LATENCY, 10, 6, "cycles from ``acc_valid`` to ``acc_resp_valid`` (CMD_DEPTH + PIPE_DEPTH + LEVELS)"
+   MIN_DEPTH, 4, 2, cycles from a tile's min leaf to ``min_valid``
+
+A read issued in cycle ``c`` answers in cycle ``c + ACC_LATENCY`` for
+exactly one cycle, and all response fields are zero in every other cycle.
+A MARK lands in the tile ``CMD_DEPTH + PIPE_DEPTH`` cycles after issue, the
+tile updates its min leaf one cycle later, and the min tree shows the result
+``MIN_DEPTH`` cycles after that. A change of ``min_mode`` also travels the
+command tree, so it takes ``CMD_DEPTH + 1 + MIN_DEPTH`` cycles to show.
+
+The min tree compares layers only. Children are ordered by tile, so a tie
+on layer goes to the lower child, and the winning child's number is appended
+to the index at each level. The root index is therefore the tile number.
+
+The token tree is a tree of nodes with four children and a two-entry queue
+each. A node offers ready to its children only while it has a free entry, so
+ready comes from a register and no handshake path crosses a level. A
+round-robin pointer per node picks among the children. Tokens take at least
+``LEVELS`` cycles to climb, and the order of delivery is not defined.
+
+The completion tree ORs the tiles' ``cpl_active`` and ``cpl_odd``. Each node
+of the token tree ORs its occupancy into ``cpl_active`` at the completion
+node in the same position, so a token is counted from the tile that reports
+it to the window manager that takes it without a gap: a holder nearer the
+root never reaches ``cpl_active`` later than the holder it took the token
+from. Link slices are not added, because a sender counts as active until it
+has seen ``ack`` fall and that covers the whole handshake.
+
+For example, if tile 0 of the full array reports a token while
+``token_ready`` is held low, the token climbs to the root node in four
+cycles and waits there, and ``cpl_active`` stays high for as long as it
+waits.
+
+The array checker (bound to ``kuf_tile_array``) checks the response latency
+and the empty response, the response, min and completion trees against a
+flat computation over the tile outputs, token conservation (count and root
+sum) through the token tree, and that every link endpoint with ``req`` or
+``ack`` high belongs to an active sender. A formal harness proves the link
+handshake, root monotonicity and bounded completion on the 3x3x4 instance
+(see "Formal proofs" below).
+
 Tile
 ----
 
@@ -142,6 +209,79 @@ the receiver raises ``ack`` when it has taken the message, the sender drops
 two ports through ``LINK_SLICES`` registered ``kuf_link_slice`` stages.
 ``kuf_boundary_cell`` terminates ports with no neighbour tile.
 
+The port list above is implemented unchanged. The rest of this section
+gives what the array, the window manager and the peeling engine need beyond
+it.
+
+The tile is a two-stage pipeline over its 34 layer words. Stage 0 picks one
+job per cycle and registers it, stage 1 reads the addressed word, updates it
+and writes it back through that layer's clock gate. Because the read and the
+write sit in the same stage, a job always sees the result of the job before
+it, also on the same layer, and no forwarding path is needed. The busy bits
+are a separate column of plain flops, because the ODD command loads them
+from the parity column and the PEEL command clears them in one cycle.
+
+.. csv-table::
+   :header: Priority, Job, Taken when
+
+   1, load, ``load_valid``
+   2, access, the tile is the target, or a neighbour of the target of a READ or READ_MARK
+   3, time push, a scan has left a push to layer L+1 or L-1 of its own tile
+   4, link message, ``li_req`` is high and not yet acknowledged (lowest port first)
+   5, scan, a candidate exists, every output register is free and no scan is in stage 1
+
+Loads and accesses are never refused, so the window manager must never
+drive both in one cycle. Messages wait in the link, whose acknowledge rises
+the cycle after the message enters stage 1. A scan writes its messages,
+pushes and token into one shared register, so it starts only when all four
+link ports, both pushes and the token are idle.
+
+.. csv-table::
+   :header: Phase, Scan list, A processed vertex
+   :widths: 10, 25, 65
+
+   MERGE, busy, adopts root 0 over a fully grown boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT on its neighbour ports and time edges with its own half set, clears busy
+   ODD, busy (loaded from parity by the command), sends ODD on the same edges if its parity is set, clears busy
+   GROW, parity and not busy, grows every existing edge by one half, clears parity unless it is a root, sets busy
+
+A GROW receiver sets its own half of the edge and sets busy only if its
+parity is clear. An odd vertex that has not grown yet thus stays on the GROW
+list, and every odd vertex grows exactly once, which gives the synchronous
+rule of the specification. After GROW the busy list holds every odd vertex
+and every vertex that a GROW message reached, a superset of the vertices
+whose edges changed.
+
+Vertex IDs are ``1 + ROWS * SLOTS * layer + ROW * SLOTS + SLOT``, the
+numbering of the conventions at full size. A tile outside the code (row
+above ``d`` or plaquette column above ``d - 1``) has all six ports off. The
+conventions alone would give the tile at column ``d`` a neighbour port
+towards a tile that sees the same data qubit as a boundary port.
+
+The scan and the min leaf share one first-set search. While a growth phase
+(MERGE, ODD or GROW) is current the search alternates between the scan and
+a probe for parity on vertices whose busy bit is clear, and ``cpl_odd``
+follows the probe. Every loaded parity bit is found once the tile is quiet
+after MERGE or ODD, which is when the window manager samples the flag.
+After GROW, odd roots are busy and ``cpl_odd`` is not defined. Outside the
+growth phases ``cpl_odd`` is low, and the min leaf is searched in every
+cycle. ``min_valid`` is low during the growth phases. Layers at or above
+``cfg_layers`` are never loaded, so a search result counts only when its
+layer is below ``cfg_layers`` (``cfg_commit_layers`` for the defect min
+mode).
+
+.. csv-table::
+   :header: Event at the tile inputs in cycle t, Effect
+
+   READ or READ_MARK, response registered in cycle t + 2
+   MARK or TOGGLE_PAR, word written at the end of cycle t + 1; responses to requests from cycle t + 1 on show it
+   command, phase set in t + 1; ``cpl_active`` shows the new work from t + 2
+   any job, ``cpl_active`` stays high from t + 2 until its work and messages are done
+
+ODD and PEEL commands must arrive with stage 1 empty, which holds after a
+quiet phase. The tile checker asserts this, the load and access exclusion
+and the root monotonicity of every layer. The message half bit is sent as 1
+and ignored by the receiver.
+
 Window manager
 --------------
 
@@ -165,6 +305,75 @@ engine's accesses to the array during PEEL.
    peel access, "peel_acc_valid, peel_acc_op, peel_acc_layer, peel_acc_tile", passed to the array in PEEL
    descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical", one per decoded window at peel start
    statistics (to csr), "stat_window, stat_decode_cycles, stat_grow_step", window done pulse with its load-to-last-correction cycles; pulse per GROW phase
+   newest window (from csr), "newest_window[LAYER_W]", window size of the newest epoch, the modulus of the stagger's phase counter
+
+The newest-window input was added to the original port list because the
+stagger's phase counter wraps at half the window size of the newest epoch,
+which the epoch table read port cannot give at the same time as the window
+being selected. The register block drives it from its newest set.
+
+Basis fields (``desc_basis``, ``wb_done_basis``, ``epoch_basis``) are
+``BASIS_W`` wide, ``rel_count`` is ``LAYER_W``, ``desc_first_seq`` is
+``SEQ_W`` and ``round_period`` and ``stat_decode_cycles`` are
+``AXIL_DATA_W``. Only the low 16 bits of ``round_period`` are used, and the
+decode length saturates at 2^20 - 1 cycles. The parameters ``CMD_DEPTH``, ``PIPE_DEPTH`` and
+``CPL_DEPTH`` must be set from the array's localparams of the same names.
+
+The unit is split in four. The stream unit (``kuf_wm_streams`` with
+``kuf_wm_stagger``) counts each stream's buffered rounds from its commit
+pointer and keeps one end-of-run bit per slot and the epoch and stagger of
+every buffered round in a 256-entry slot RAM. It visits the streams in turn,
+and for each it takes a snapshot of the count and end-of-run bits, reads the
+epoch of the round at the pointer, and turns a ready window into a job. The
+pointer moves when the job is taken, so a window's extent is fixed then. The
+sequencer (``kuf_wm_sequencer``) runs one basis of one job at a time, the
+loader (``kuf_wm_loader``) streams the rows out of the buffer, and the token
+unit (``kuf_wm_tokens``) turns parity tokens into TOGGLE_PAR accesses through
+``kuf_vertex_split``.
+
+A window basis runs as follows.
+
+1. The sequencer waits until the write-back of the stream's previous window
+   of this basis is done, then issues LOAD and starts the loader.
+2. The loader reads one row per layer in the odd buffer slots, so a layer
+   takes two cycles. A large code with erasure reads erasure row 2 after
+   the basis row (four cycles), and at distance 17 takes the flags past
+   position 255 from the spill field of the basis row. A beat leaves two
+   cycles after its last row arrives. ``make test-wm`` measures at most 4.2
+   cycles per layer, fill included, for distance-17 windows of 10 layers or
+   more with erasure.
+3. MERGE is issued ``PIPE_DEPTH + 1`` cycles after the last load beat, so the
+   last layer write has left the tile pipeline before the busy scan starts.
+4. After MERGE, an odd root sends the sequence through ODD, GROW and MERGE
+   again, and a quiet MERGE without one goes to PEEL.
+5. Once the PEEL phase is quiet the descriptor is offered. ``peel_start``
+   pulses the cycle after the descriptor is taken, and from that cycle until
+   the cycle after ``peel_done`` the peeling engine owns the access bus.
+
+A phase ends in the cycle in which the completion root, the token root and
+the token unit have been quiet for ``CPL_DEPTH`` cycles, counting only from
+``CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH`` cycles after the last command or
+toggle left the unit. A phase with no activity therefore lasts
+``CMD_DEPTH + PIPE_DEPTH + 2 * CPL_DEPTH`` cycles from command to command.
+The window manager testbench (``make
+test-wm``) checks this length and the load rates above against behavioural
+models of the buffer, the array, the peeling engine and the commit unit.
+
+.. csv-table::
+   :header: Event, Timing
+
+   token taken, every cycle outside PEEL and reset (``token_ready`` is low in both); ID 0 is dropped
+   TOGGLE_PAR, three cycles after its token was taken
+   round notice, counted and its stagger shown three cycles later; the phase counter is read in the cycle after the notice
+   end mark, applied in order with the notices; with a notice of the same stream in the same cycle it marks the new round
+   release, two cycles after ``wb_done`` of the window's last basis
+   ``stat_window``, one cycle after ``peel_done``; ``stat_decode_cycles`` counts from the cycle LOAD leaves to the ``peel_done`` cycle
+
+The buffer must answer every descriptor with exactly one ``wb_done``,
+including final windows and empty masks, because the next LOAD of that
+stream and basis waits for it. The first window of a run uses the stagger of
+its first round, capped at ``W/2 - 1`` when the window size became smaller in
+place.
 
 Syndrome buffer
 ---------------
@@ -181,6 +390,32 @@ owner leaves idle.
    "wb_valid, wb_ready, wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle[TILES]", one request per committed window; toggles in tile order for the basis section of the round in wb_slot; wb_none means no write is needed (final window or empty mask)
    "wb_done, wb_done_stream, wb_done_basis", write-back complete (pulse)
 
+The slot phase starts at 0 (an ingest slot) in the first cycle after reset
+and toggles every cycle, so ``bw_ready`` is high in even cycles and
+``br_ready`` in odd cycles, both whatever the valid signals do. Both are low
+in reset. ``wb_slot`` is ``ROUND_SLOT_W`` wide and ``wb_basis`` and
+``wb_done_basis`` are ``BASIS_W`` wide.
+
+A write-back request is taken when the unit is idle (``wb_ready`` high), one
+at a time. The row is ``64 * wb_stream + wb_slot`` for small codes and
+``4 * wb_slot`` plus row 0 (X) or row 1 (Z) for large codes. Toggle ``t``
+lands on bit ``t`` of a large row, or on bit ``4r + m`` of the basis section
+of a small row for tile ``t = 8r + m``. Toggles of tiles outside rows 0..9
+and slots 0..3 are ignored for small codes. We read the row in the first
+slot its owner leaves idle, fold the toggles in during the next cycle, write
+the row back in the next idle slot and pulse ``wb_done`` in the cycle after
+the write. With idle slots available that is four cycles after the request
+is taken. A request with ``wb_none`` set touches no row and pulses
+``wb_done`` in the cycle after it is taken.
+
+A loader read of a row whose write-back is under way returns the row before
+or after the toggles, and the window manager avoids it by waiting for
+``wb_done``. The write-back has no reserved slot, so it waits while ingest
+writes in every even cycle and the loader reads in every odd cycle. At the
+input rates of the requirements ingest writes at most four rows per round.
+``test-ingest`` keeps the loader reading in every odd cycle and checks that
+write-backs still complete through the idle ingest slots.
+
 Ingest
 ------
 
@@ -192,7 +427,52 @@ the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_streams``,
 when a set is pending and the next epoch is free, and frames that packet
 with the pending format. It drives the buffer write port, the round notices,
 the end marks, ``drop_overflow`` and ``drop_framing`` pulses, and takes the
-release pulses.
+release pulses. ``rel_count`` is ``LAYER_W`` wide. ``kuf_ingest_path`` joins
+``kuf_ingest`` and ``kuf_syndrome_buffer`` through the row write port and is
+the top of the ``kuf_ingest`` build.
+
+A packet passes three stages. The beats are collected into section registers
+(three words each for X and Z, five for erasures), using the format chosen at
+the first beat. On the TLAST beat the round is judged, and an accepted round
+or the end mark of a dropped final packet moves to a one-entry holding stage.
+When the row writer is free, the holding stage hands the round over, and in
+that cycle the sections are mapped to tile order and XORed with the stream's
+reference. The writer then offers one row (small codes) or four rows (large
+codes, with no erasure flags when erasure is off) to the buffer, and the round
+notice follows. Because references are updated at the hand-over and cleared
+at the judgement, and marks travel through the same stages as rounds, every
+stream sees its notices, marks and references in packet order.
+
+.. csv-table::
+   :header: Event, Timing
+
+   "``drop_overflow``, ``drop_framing``", "the cycle after the TLAST beat"
+   round notice, "the cycle after its last row was accepted by the buffer"
+   end mark, "in order with the notices, at the earliest three cycles after the TLAST beat"
+   ``fmt_switch``, "combinational, in the cycle the first beat of the switching packet is taken"
+   release, "counted from the next cycle, so a round judged in the cycle of a release still sees the older count"
+
+The stream is taken from ``TID`` of the first beat, and later beats of the
+packet may carry any ``TID``. The packet length is counted in beats and
+compared with the interface table, and a packet longer than its format is
+cut off at that length and dropped for framing when TLAST comes. Each stream
+has a count of used slots (0 to 64) and a write pointer, which is the round's
+sequence number modulo 64. The window manager keeps the full sequence
+numbers.
+
+A stream's run is open after an accepted or overflow-dropped round without
+the final mark and closed after any packet with the final mark on a stream
+below the configured count. A non-final packet dropped for framing leaves it
+alone. ``s_axis_tready`` is low in reset, while the holding stage is full and
+the writer cannot take it, and at the first beat of a packet that would
+switch the format while the next epoch is still in use or ingest still holds
+a round. The last condition makes sure every round of the reused epoch has
+reached the window manager before its entry is overwritten.
+
+With beats offered in every cycle, ``test-ingest`` measures 3.04 cycles per
+3-beat round at distance 3, 4.04 per 4-beat round at distance 9 and 11.11 per
+11-beat round at distance 17, all with erasure. Large codes without erasure
+are limited by the four row writes to eight cycles per round.
 
 Peeling engine
 --------------
@@ -207,18 +487,164 @@ Peeling engine
    "edge_valid, edge_ready, edge_end, edge_layer, edge_tile, edge_port", corrections: the parent edge of a vertex (layer, tile, port as seen from that vertex); a beat with edge_end closes the window
    cluster, pulse per peeled cluster
 
+The engine peels one cluster at a time. It waits until the min tree has
+settled, samples it in DEFECT mode, reads the sampled vertex and takes its
+root. A vertex root becomes entry 0 of the BFS list. When the sampled vertex
+is its own root, which is the usual case, its read already serves as the
+root's read and the engine only sends a MARK. Otherwise the root ID is split
+into layer and tile and the root is read with READ_MARK. A boundary root makes
+entry 0 the virtual boundary, and the engine then appends one vertex per
+BOUNDARY-mode sample, each read with READ_MARK for its first fully grown
+boundary port, until the tree is empty. The BFS then expands the list in
+order, and the reverse pass walks it back down to entry 1. When a DEFECT
+sample finds nothing, the engine sends the end beat, which carries no edge,
+and pulses ``done`` in the cycle after the end beat is taken.
+
+The tree is switched to BOUNDARY mode while the sampled vertex is read, and
+back to DEFECT mode as soon as the root turns out to be a vertex. A boundary
+root then finds the tree half settled, and a vertex root loses nothing,
+because its first mark restarts the settling count in the same cycle.
+
+During the BFS every appended vertex is marked at once, with READ_MARK when
+a credit is free and the backlog is empty, and otherwise with MARK and a write
+to the list RAM, from where a later READ picks it up. Responses return in
+issue order, so entry ``k`` of the list sits in slot ``k % CREDITS`` while its
+read is in flight. The expansion takes one candidate edge per cycle from the
+head slot in the fixed edge order. A candidate is appended when its far
+visited bit is clear and it misses the CAM of the last
+``ACC_LATENCY + 6 * CREDITS`` appended vertices. That depth covers every mark
+a response can miss, which is one access round trip before its read plus at
+most six appends for each read ahead of it. The head entry is then written to
+the list RAM with its defect, and its credit is freed.
+
+.. csv-table::
+   :header: Parameter, Default, Meaning
+
+   "ROWS, SLOTS, LAYERS", "18, 8, 34", array shape; the list holds ``LAYERS * ROWS * SLOTS + 1`` entries
+   ACC_LATENCY, CMD + TILE_PIPE + ACC depths, cycles from ``acc_valid`` to ``resp_valid``; must be exact and must include any register the window manager adds
+   MIN_DEPTH, ``KUF_MIN_DEPTH``, min tree depth
+   CREDITS, 4, reads in flight (a power of two)
+
+The engine relies on two timing rules of the array. A mark issued in cycle
+``c`` is seen in the far visited bits of every access issued from
+``c + ACC_LATENCY`` on. A mark or a change of ``min_mode`` issued in cycle
+``c`` is seen by the min tree outputs from ``c + ACC_LATENCY + MIN_DEPTH``
+on. The engine samples the tree ``ACC_LATENCY + MIN_DEPTH + 2`` cycles after
+its last mark or mode change, and the bound checker asserts that margin.
+
+A list entry is 31 bits wide at full size.
+
+.. csv-table::
+   :header: Field, Width, Meaning
+
+   layer, LAYER_W, vertex layer
+   tile, TILE_W, vertex tile
+   port, 3, parent edge as seen from this vertex
+   parent, 13, list index of the parent
+   defect, 1, defect bit, toggled by the reverse pass
+
+The reverse pass takes one cycle per entry and two more for an entry with a
+defect and a parent other than entry 0 (the parent is written back with its
+defect toggled, then the next entry is read). Entry 0 is never written by
+the reverse pass, because the root's defect is not used.
+
+With the array's own depths (ACC_LATENCY 10, MIN_DEPTH 4, the ``array``
+build of ``make test-peel``) an empty window takes 20 cycles from ``start``
+to ``done``, a window with one two-vertex cluster 49 cycles and a window with
+one lone defect beside the boundary 71 cycles. ``make peel-budget`` peels
+1,000 windows of distance 17 (34 layers, 17 committed, phenomenological noise
+at p = 0.1%, grown by the reference model) and reports 267 cycles at the
+median and 542 at the 99th percentile for that build, with 7.1 clusters per
+window. Load and growth share the rest of the 850-cycle decode budget.
+
 Commit unit
 -----------
 
-``kuf_commit`` takes descriptors (a small FIFO), the edge stream, and drives
-the write-back request, the record stream and the frame read port.
+``kuf_commit`` takes one window at a time from a two-entry descriptor FIFO.
+While the peeling engine streams the window's edges, kept spatial edges are
+folded into per-layer masks in a 34 x 289 ``kuf_ram_sp`` by read-modify-write,
+so a kept spatial edge is accepted every second cycle and every other edge
+every cycle. A 34-bit written flag per layer, cleared at window start, stands
+in for clearing the RAM. The time edges that end on the first buffer layer
+are collected as a 144-bit toggle mask in tile order. The end beat carries no
+edge. It sends the write-back request and starts the readout, which reads the
+commit layers in round order, updates the frame and the observable, and holds
+one record until the output takes it. The next window starts once the last
+record and the write-back request have been taken.
+
+An edge is given as the vertex (layer, tile) and the port seen from it. A
+down edge at layer ``l`` is the up edge of layer ``l - 1``. The data qubit of
+spatial port ``p`` of tile ``t = 8r + m`` is array position
+``(a, b) = (r - 1 + p[1], 2m + (r even) + p[0])``. The X basis keeps it as
+physical ``(a, b)`` and the Z basis maps it to ``(b, d - 1 - a)``.
+
+Frames are flops with a valid bit per stream and Pauli, so reset and a restart
+only clear valid bits. Stream 0 keeps 289 bits per frame and streams 1 to 3
+keep 81, because only stream 0 can run above distance 9. A window restarts
+the frames when it is marked first of run and its first round differs from the
+first round of the stream's last restart, so with basis "both" the X window of
+a run restarts both frames and the Z window of the same run does not. The
+restart takes effect with the first record of the window. The running
+observable is kept as a bit and updated with the flip, which is the parity of
+the kept spatial edges on the support counted while the edges arrive.
 
 .. csv-table::
-   :header: Signals, Meaning
+   :header: Signals, Width, Meaning
 
-   "rec_valid, rec_ready, rec_stream, rec_basis, rec_seq, rec_logical, rec_distance, rec_mask[DATA_BITS], rec_flip, rec_obs", one record per committed round and basis; mask in physical order r * d + c
-   "frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data", frame read, data one cycle later
-   observables[2*STREAMS], per stream: bit 0 X-basis observable, bit 1 Z-basis observable
+   "desc_valid, desc_ready", 1, descriptor handshake (ready while the FIFO has room)
+   desc_stream, STREAM_W, stream
+   desc_basis, BASIS_W, BASIS_X or BASIS_Z
+   desc_first_seq, SEQ_W, sequence number of layer 0
+   "desc_layers, desc_commit_layers", LAYER_W, layers of the window and of its commit region
+   "desc_final, desc_first_of_run, desc_logical", 1, closed window, first window of a run, logical-flips output
+   desc_distance, DIST_W, distance
+   "edge_valid, edge_ready, edge_end", 1, edge handshake; an end beat closes the window and carries no edge
+   "edge_layer, edge_tile, edge_port", "LAYER_W, TILE_W, 3", vertex and port of the edge
+   "wb_valid, wb_ready, wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle[TILES]", "1, 1, STREAM_W, 6, BASIS_W, 1, 1, 144", one write-back request per window; slot of round first + commit layers
+   "rec_valid, rec_ready, rec_stream, rec_basis, rec_seq, rec_logical, rec_distance, rec_mask[DATA_BITS], rec_flip, rec_obs", , one record per committed round and basis; mask in physical order r * d + c
+   "frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data", "STREAM_W, 1, 4, 32", frame read (Pauli 0 X frame, 1 Z frame), data one cycle later, zero past the frame
+   observables[2*STREAMS], 8, per stream: bit 0 X-basis observable, bit 1 Z-basis observable
+   busy, 1, "a descriptor is queued, a window is in progress, or a record or write-back request waits"
+
+Correction output
+-----------------
+
+``kuf_output`` turns the held record into AXI4-Stream beats through one
+output register and takes the record when its last beat is loaded. TID is
+the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit 1 the record kind
+(0 mask, 1 logical). ``m_axis_tvalid`` is low while reset is asserted.
+
+.. csv-table::
+   :header: Record, Beat, Bits, Content
+
+   full mask, 0, 31:0, round sequence number
+   full mask, 0, 36:32, distance
+   full mask, "1 to ceil(d * d / 64)", 63:0, "mask bit k at beat 1 + k / 64, bit k % 64"
+   logical, 0, 31:0, round sequence number
+   logical, 0, 32, flip of the observable in this round
+   logical, 0, 33, running observable after this round
+
+TLAST is set on the last beat of each record and every other bit is zero. For
+example a distance-9 mask record is three beats: the header and 81 mask bits
+in two beats.
+
+Top level
+---------
+
+``kuf_top`` has the ports of the interface document and one parameter,
+``LINK_SLICES``, passed to the tile array. Every unit above is instantiated
+once and connected by the names on this page. Three connections are made at
+the top:
+
+* The peeling engine takes ``start_layers`` and ``start_commit_layers`` from
+  the array's ``cfg_layers`` and ``cfg_commit_layers``, which the window
+  manager holds from LOAD to the end of PEEL.
+* ``busy`` for the register block is high while any epoch is in use (a round
+  is buffered), the commit unit is busy, or ``m_axis_tvalid`` is high.
+* The peeling engine's ``ACC_LATENCY`` is set to the array's access latency
+  (command tree, two-stage tile access step, response tree), 10 cycles at
+  full size. The engine's default assumes the three-stage tile pipeline and
+  would be one cycle long.
 
 Register block
 --------------
@@ -227,6 +653,42 @@ Register block
 and the counters, and drives ``irq``. Counters take pulses from the units
 above (windows, clusters, growth steps, overflow drops, framing drops) and the
 decode length with each window pulse.
+
+.. csv-table::
+   :header: Port group, Signals, Meaning
+
+   format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
+   pending set (to ingest), "pend_valid, pend_distance, pend_erasure, pend_streams, epoch_free", the set waiting for the switch; ``epoch_free`` is ``!epoch_in_use[fmt_epoch + 1]``
+   switch (from ingest), fmt_switch, "pulse, opens the next epoch with the pending set"
+   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_in_use", combinational read of one entry
+   newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
+   round timer, "round_period[AXIL_DATA_W]", "ROUND_PERIOD, with 0 given as 1"
+   stagger, "stagger_k[4*LAYER_W]", shown in STAGGER
+   status, busy, shown in STATUS.BUSY
+   events, "drop_overflow, drop_framing, stat_window, stat_decode_cycles[AXIL_DATA_W], stat_grow_step, stat_cluster", pulses (the decode length comes with ``stat_window``)
+   frames, "observables[2*STREAMS], frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data[AXIL_DATA_W]", frame read port driven from FRAME_SEL
+
+``newest_window`` was added to the original port list for the window
+manager's stagger counter. The epoch table holds four whole sets in the
+CONFIG layout, all at the reset set after reset, with epoch 0 the newest.
+
+The write address and the write data are each held in a one-entry register,
+so ``s_axil_awready`` and ``s_axil_wready`` are low only while their own
+register is full. The write takes effect at the end of the first cycle in
+which both are held and no response is waiting, and ``s_axil_bvalid`` rises
+in the next cycle. One read is in flight at a time. The read data are taken
+from the registers in the cycle the read address is accepted, so a read
+accepted in the cycle a write takes effect returns the old value.
+``s_axil_rvalid`` rises in the next cycle. FRAME_DATA returns
+``frame_rd_data`` of that cycle, which answers the selection of the cycle
+before. Every ready and valid output and ``irq`` are gated low by ``rst_n``.
+
+Within one cycle we apply the events in this order: the format switch, then a
+CONFIG write (checked against the epoch the switch opens), then STATUS
+write-one-to-clear followed by the new flag events, and a counter clear
+overrides the events of its cycle. A window pulse whose decode length is
+above WORST_CYC stores it and the new WINDOWS count in WORST_WIN, and a tie
+keeps the older window. Counters wrap at ``2^32``.
 
 Wrappers
 --------
@@ -237,7 +699,21 @@ the addressed word on ``rdata`` the cycle after ``ce`` with ``we`` low, and
 ``rdata`` holds until the next read. A write with ``ce`` and ``we`` high
 leaves ``rdata`` unchanged. There is no write mask. Arrays over 4,096 bits map
 to ASAP7 fakeram macros when ``KUF_ASAP7_MACROS`` is defined and to the
-simulation model otherwise.
+simulation model otherwise. ``addr`` is ``$clog2(DEPTH)`` bits wide.
+
+.. csv-table::
+   :header: Depth, Macro, Layout, Example
+
+   up to 64, fakeram7_64x256, columns side by side, "34 x 289 (layer masks): two macros"
+   65 to 256, fakeram7_256x256, columns side by side, "256 x 256 (syndrome buffer): one macro"
+   above 256, fakeram7_2048x39, "banks selected by the upper address bits, columns side by side", "4,896 x 32 (BFS list): three banks"
+
+The macros' Liberty files give ``rd_out`` a rising-edge arc from ``clk``
+(218 ps), so a read returns its word in the cycle after ``ce``, as in the
+model. The files say nothing about ``rd_out`` after a write or an idle cycle,
+so the macro build keeps the word of the last read in a hold register and
+selects the macro output only in the cycle after a read. ``rdata`` is
+undefined until the first read.
 
 ``kuf_clock_gate`` is the only clock gate: ports ``clk``, ``enable``,
 ``test_enable`` and ``gclk``. The gated clock is high only in cycles whose

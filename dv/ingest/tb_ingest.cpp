@@ -188,6 +188,7 @@ class Bench {
   std::array<uint32_t, 5> wb_toggle_{};
   int wb_issued_ = 0;
   int wb_done_count_ = 0;
+  int wb_spill_count_ = 0;  // write-backs of basis rows holding erasure flags
   bool rel_valid_ = false;
   int rel_stream_ = 0, rel_count_ = 0;
 
@@ -332,12 +333,17 @@ std::vector<std::pair<int, Row>> Bench::build_rows(int stream, int slot, const P
         set_bit(rz, 8 * r + m, ez[r * h + m]);
       }
     }
+    // Positions past 255 sit above the events of both basis rows, and row 3 stays zero.
     if (f.erasure) {
       for (int a = 0; a < d; ++a) {
         for (int b = 0; b < d; ++b) {
           int n = 17 * a + b;
-          if (n < 256) set_bit(re0, n, p.e[a * d + b]);
-          else set_bit(re1, n - 256, p.e[a * d + b]);
+          if (n < 256) {
+            set_bit(re0, n, p.e[a * d + b]);
+          } else {
+            set_bit(rx, kTiles + n - 256, p.e[a * d + b]);
+            set_bit(rz, kTiles + n - 256, p.e[a * d + b]);
+          }
         }
       }
     }
@@ -603,6 +609,11 @@ void Bench::observe() {
       wb_done_count_++;
       int address = wb_large_ ? 4 * wb_slot_ + wb_basis_ : 64 * wb_stream_ + wb_slot_;
       Row& row = ram_[address];
+      if (wb_large_ && !wb_none_) {
+        bool spill = false;
+        for (int bit = kTiles; bit < kTiles + 33; ++bit) spill = spill || get_bit(row, bit);
+        if (spill) wb_spill_count_++;
+      }
       if (!wb_none_) {
         for (int t = 0; t < kTiles; ++t) {
           if (!((wb_toggle_[t / 32] >> (t % 32)) & 1u)) continue;
@@ -777,6 +788,9 @@ int Bench::run() {
     CHECK(pending_beats_ >= 5, "only %d packets started while a set was pending", pending_beats_);
   }
   if (sc_.p_wb > 0.0) CHECK(wb_done_count_ > 0, "no write-back completed");
+  // The toggles must leave the erasure flags above the events alone.
+  if (sc_.p_wb > 0.0 && sc_.format.distance == 17 && sc_.format.erasure)
+    CHECK(wb_spill_count_ > 0, "no write-back of a row holding erasure flags");
   CHECK(expected_notices_.empty() && expected_drops_.empty(), "outstanding expectations");
   std::printf("  %s: %d packets, %d accepted, %d overflow, %d framing, %d marks, %d switches, "
               "%d write-backs, %llu cycles\n",

@@ -24,6 +24,7 @@ constexpr int kStreams = 4;
 constexpr int kSlotsPerStream = 64;
 constexpr int kBufRows = 256;
 constexpr int kBufWords = 8;  // 256 bits as 32-bit words
+constexpr int kSpillBits = kDataBits - 256;  // erasure positions 256..288 in the basis rows
 constexpr int kSmallDistMax = 9;
 constexpr int kCmdLoad = 1, kCmdMerge = 2, kCmdOdd = 3, kCmdGrow = 4, kCmdPeel = 5;
 constexpr int kAccTogglePar = 3;
@@ -128,8 +129,9 @@ class Bench {
   bool start_together = false;       // every stream's first round in the first cycles
   double inplace_rate = 0;           // in-place changes of window, basis, noise model, output
 
+  int required_load_classes = 0;     // bit c: a window of load class c must be seen
+
   int errors = 0;
-  int known_issues = 0;
 
   int run() {
     reset();
@@ -280,6 +282,7 @@ class Bench {
   // Budget figures
   double worst_load_per_layer_[3] = {0, 0, 0};  // two-cycle class, erasure d 11..15, erasure d 17
   long worst_excess_[3] = {-1000, -1000, -1000};
+  int load_windows_[3] = {0, 0, 0};
   int worst_quiet_phase_ = 0;
   int best_quiet_phase_ = 1 << 30;
   uint64_t max_decode_ = 0;
@@ -412,25 +415,33 @@ class Bench {
       for (int bit = 161; bit < 256; ++bit) set_bit(row, bit, uniform() < 0.5);
       buffer_[s * kSlotsPerStream + slot] = row;
     } else {
-      std::vector<uint32_t> rx(kBufWords, 0), rz(kBufWords, 0), e0(kBufWords, 0), e1(kBufWords, 0);
+      std::vector<uint32_t> rx(kBufWords, 0), rz(kBufWords, 0), e0(kBufWords, 0), e3(kBufWords, 0);
       for (int t = 0; t < kTiles; ++t) {
         set_bit(rx, t, r.x_events[t]);
         set_bit(rz, t, r.z_events[t]);
       }
-      // Unused bits carry noise so a loader that reads them is caught
-      for (int bit = kTiles; bit < 256; ++bit) {
+      // Unused bits carry noise so a loader that reads them is caught. With
+      // erasure off the spill field is unused too.
+      int used_top = e.erasure ? kTiles + kSpillBits : kTiles;
+      for (int bit = used_top; bit < 256; ++bit) {
         set_bit(rx, bit, uniform() < 0.5);
         set_bit(rz, bit, uniform() < 0.5);
       }
+      // Positions past 255 sit above the events of both basis rows
       for (int n = 0; n < kDataBits; ++n) {
-        if (n < 256) set_bit(e0, n, r.erasures[n]);
-        else set_bit(e1, n - 256, r.erasures[n]);
+        if (n < 256) {
+          set_bit(e0, n, r.erasures[n]);
+        } else if (e.erasure) {
+          set_bit(rx, kTiles + n - 256, r.erasures[n]);
+          set_bit(rz, kTiles + n - 256, r.erasures[n]);
+        }
       }
-      for (int bit = kDataBits - 256; bit < 256; ++bit) set_bit(e1, bit, uniform() < 0.5);
+      // Row 3 is unused: noise, and the buffer stand-in fails any read of it
+      for (int bit = 0; bit < 256; ++bit) set_bit(e3, bit, uniform() < 0.5);
       buffer_[4 * slot + 0] = rx;
       buffer_[4 * slot + 1] = rz;
       buffer_[4 * slot + 2] = e0;
-      buffer_[4 * slot + 3] = e1;
+      buffer_[4 * slot + 3] = e3;
     }
     if (seq == 0) first_tick_[s] = ticks_ + ((timer_ + 1 >= round_period) ? 1 : 0);
     if (r.run_start) {
@@ -678,6 +689,7 @@ class Bench {
     long span = static_cast<long>(last_beat_cycle_ - load_cycle_);
     long excess = span - static_cast<long>(rate[load_class]) * got.layers;
     worst_excess_[load_class] = std::max(worst_excess_[load_class], excess);
+    load_windows_[load_class]++;
     if (got.layers >= 10) {
       double per_layer = double(span) / got.layers;
       worst_load_per_layer_[load_class] = std::max(worst_load_per_layer_[load_class], per_layer);
@@ -905,6 +917,8 @@ class Bench {
     // Buffer handshake
     bool next_valid = false;
     if (dut_->br_valid && dut_->br_ready) {
+      if (dut_->cfg_distance > kSmallDistMax && (dut_->br_addr & 3) == 3)
+        fail("loader read the unused row 3 of slot " + std::to_string(dut_->br_addr >> 2));
       rdata_ = buffer_[dut_->br_addr];
       next_valid = true;
     }
@@ -1078,15 +1092,16 @@ class Bench {
     const char* classes[3] = {"at 2 cycles per layer", "with erasure at 4 cycles per layer",
                               "with erasure at distance 17 at 4 cycles per layer"};
     for (int c = 0; c < 3; ++c) {
-      if (worst_excess_[c] <= 6) continue;
-      if (c == 2) {
-        known_issues++;
-        std::printf("[%s seed %u] KNOWN ISSUE: load %s exceeds its budget by %ld cycles\n",
-                    name_.c_str(), seed_, classes[c], worst_excess_[c]);
-      } else {
+      if (load_windows_[c] == 0) {
+        if (required_load_classes & (1 << c))
+          fail(std::string("no window loaded ") + classes[c] + ", so its budget was not measured");
+        continue;
+      }
+      std::printf("[%s seed %u] load %s: %d windows, at most %ld cycles over the rate\n",
+                  name_.c_str(), seed_, classes[c], load_windows_[c], worst_excess_[c]);
+      if (worst_excess_[c] > 6)
         fail(std::string("load budget missed ") + classes[c] + " by " +
              std::to_string(worst_excess_[c]) + " cycles");
-      }
     }
     // Streams that start together fall due W/8 rounds apart (2, 2, 2 and 3 at W = 18)
     if (start_together) {
@@ -1154,6 +1169,7 @@ int run_large(uint32_t seed) {
   bench.rounds_per_stream = 220;
   bench.max_run = 120;
   bench.mark_rate = 0.005;
+  bench.required_load_classes = 7;
   return bench.run();
 }
 

@@ -63,6 +63,8 @@ module kuf_ingest (
   localparam EVENT_W = 2 * `KUF_TILES;
   localparam SMALL_EVENTS = `KUF_SMALL_ROWS * `KUF_SMALL_SLOTS;
   localparam SMALL_REF_W = 2 * SMALL_EVENTS;
+  localparam SPILL_LSB = `KUF_TILES;
+  localparam SPILL_W = `KUF_DATA_BITS - `KUF_BUF_DATA_W;
 
   // Packet assembly
   reg  [                      BEAT_W-1:0] beat_reg;
@@ -435,14 +437,22 @@ module kuf_ingest (
     end
   end
 
+  // Erasure flags past position 255 are copied above the events of both basis
+  // rows, so the loader needs the basis row and one erasure row per layer. Row
+  // E1 carries nothing and is written as zero to keep four rows per round.
   always @(*) begin
     large_row = {`KUF_BUF_DATA_W{1'b0}};
     case (write_row_reg)
-      `KUF_LARGE_ROW_X: large_row[`KUF_TILES-1:0] = write_x_reg;
-      `KUF_LARGE_ROW_Z: large_row[`KUF_TILES-1:0] = write_z_reg;
+      `KUF_LARGE_ROW_X: begin
+        large_row[`KUF_TILES-1:0] = write_x_reg;
+        large_row[SPILL_LSB+:SPILL_W] = write_e_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W];
+      end
+      `KUF_LARGE_ROW_Z: begin
+        large_row[`KUF_TILES-1:0] = write_z_reg;
+        large_row[SPILL_LSB+:SPILL_W] = write_e_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W];
+      end
       `KUF_LARGE_ROW_E0: large_row = write_e_reg[`KUF_BUF_DATA_W-1:0];
-      default:
-      large_row[`KUF_DATA_BITS-`KUF_BUF_DATA_W-1:0] = write_e_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W];
+      default: large_row = {`KUF_BUF_DATA_W{1'b0}};
     endcase
   end
 

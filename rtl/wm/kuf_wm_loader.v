@@ -3,9 +3,10 @@
 // We read a window's rows from the syndrome buffer in layer order and turn
 // each round into one load beat: the detection events in tile order and the
 // erasure image of the basis in array data positions. A small code needs one
-// row per layer. A large code needs its basis row, plus the first erasure row
-// with erasure on and the second one only at distance 17, whose last two data
-// rows spill past bit 255. Beats leave two cycles after the last row arrives.
+// row per layer. A large code needs its basis row, plus the erasure row with
+// erasure on. At distance 17 the flags past position 255 ride above the events
+// of the basis row, so no layer takes more than two reads. Beats leave two
+// cycles after the last row arrives.
 
 `include "kuf_defs.vh"
 
@@ -38,15 +39,16 @@ module kuf_wm_loader (
   localparam LAYER_W = `KUF_LAYER_W;
   localparam DATA_COLS = `KUF_DATA_COLS;
   localparam SMALL_DATA = `KUF_SMALL_DATA;
-  localparam ROW_BASIS = 2'd0;
-  localparam ROW_E0 = 2'd1;
-  localparam ROW_E1 = 2'd2;
+  localparam SPILL_LSB = `KUF_TILES;
+  localparam SPILL_W = `KUF_DATA_BITS - `KUF_BUF_DATA_W;
+  localparam ROW_BASIS = 1'b0;
+  localparam ROW_ERASURE = 1'b1;
 
   // Request side
   reg                          req_active_reg;
   reg     [       LAYER_W-1:0] req_layer_reg;
   reg     [        SLOT_W-1:0] req_slot_reg;
-  reg     [               1:0] req_row_reg;
+  reg                          req_row_reg;
   reg     [ `KUF_STREAM_W-1:0] stream_reg;
   reg     [       LAYER_W-1:0] layers_reg;
   reg     [   `KUF_DIST_W-1:0] distance_reg;
@@ -58,7 +60,7 @@ module kuf_wm_loader (
   wire    [               1:0] large_row;
 
   // Response side
-  reg     [               1:0] tag_row_reg;
+  reg                          tag_row_reg;
   reg                          tag_last_reg;
   reg     [       LAYER_W-1:0] tag_layer_reg;
   reg     [    `KUF_TILES-1:0] defect_hold_reg;
@@ -83,8 +85,7 @@ module kuf_wm_loader (
 
   // Request sequence
   assign request_taken = req_active_reg && br_ready;
-  assign row_last = !large_reg || !erasure_reg || (req_row_reg == ROW_E1) ||
-                    (req_row_reg == ROW_E0 && distance_reg != `KUF_DIST_MAX);
+  assign row_last = !large_reg || !erasure_reg || (req_row_reg == ROW_ERASURE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -113,13 +114,12 @@ module kuf_wm_loader (
         req_slot_reg  <= req_slot_reg + 1'b1;
         req_row_reg   <= ROW_BASIS;
       end else begin
-        req_row_reg <= req_row_reg + 1'b1;
+        req_row_reg <= ROW_ERASURE;
       end
     end
   end
 
-  assign large_row = (req_row_reg == ROW_E0) ? `KUF_LARGE_ROW_E0 :
-                     (req_row_reg == ROW_E1) ? `KUF_LARGE_ROW_E1 :
+  assign large_row = (req_row_reg == ROW_ERASURE) ? `KUF_LARGE_ROW_E0 :
                      basis_z_reg ? `KUF_LARGE_ROW_Z : `KUF_LARGE_ROW_X;
   assign br_valid = req_active_reg;
   assign br_addr = large_reg ? {req_slot_reg, large_row} : {stream_reg, req_slot_reg};
@@ -158,13 +158,12 @@ module kuf_wm_loader (
         defect_hold_reg   <= small_defect;
         physical_hold_reg <= small_physical;
       end else if (tag_row_reg == ROW_BASIS) begin
-        defect_hold_reg   <= br_rdata[`KUF_TILES-1:0];
-        physical_hold_reg <= {`KUF_DATA_BITS{1'b0}};
-      end else if (tag_row_reg == ROW_E0) begin
-        physical_hold_reg[`KUF_BUF_DATA_W-1:0] <= br_rdata;
+        defect_hold_reg <= br_rdata[`KUF_TILES-1:0];
+        physical_hold_reg <= {
+          erasure_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
+        };
       end else begin
-        physical_hold_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W] <=
-            br_rdata[`KUF_DATA_BITS-`KUF_BUF_DATA_W-1:0];
+        physical_hold_reg[`KUF_BUF_DATA_W-1:0] <= br_rdata;
       end
       hold_layer_reg <= tag_layer_reg;
     end
