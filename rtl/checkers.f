@@ -3,3 +3,5 @@ rtl/checkers/kuf_buffer_checker.sv
 rtl/checkers/kuf_csr_checker.sv
 rtl/checkers/kuf_wm_checker.sv
 rtl/checkers/kuf_peel_checker.sv
+rtl/checkers/kuf_commit_checker.sv
+rtl/checkers/kuf_output_checker.sv

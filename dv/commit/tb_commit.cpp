@@ -1,0 +1,605 @@
+// Commit unit and correction output testbench
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vkuf_commit_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kTiles = 144;
+constexpr int kDataBits = 289;
+constexpr int kStreams = 4;
+constexpr int kPortUp = 4;
+constexpr int kPortDown = 5;
+constexpr int kFrameWords = 16;
+
+struct Edge {
+  int layer;
+  int tile;
+  int port;
+};
+
+struct Window {
+  int stream;
+  int basis;  // 0 X, 1 Z
+  int distance;
+  int layers;
+  int commit;
+  bool final;
+  bool first_of_run;
+  bool logical;
+  uint32_t first_seq;
+  bool model_restart;  // first committed window of the run
+  std::vector<Edge> edges;
+};
+
+struct Beat {
+  uint64_t data;
+  bool last;
+  int tid;
+  int tuser;
+};
+
+struct WriteBack {
+  int stream;
+  int slot;
+  int basis;
+  bool large;
+  bool none;
+  std::vector<uint8_t> toggle;
+};
+
+// Reference of the commit rules, written from the specification
+struct Model {
+  std::vector<uint8_t> frame[kStreams][2];  // [stream][0 X frame, 1 Z frame]
+  int obs[kStreams][2];                      // [stream][0 X basis, 1 Z basis]
+
+  void reset() {
+    for (int s = 0; s < kStreams; s++) {
+      for (int p = 0; p < 2; p++) {
+        frame[s][p].assign(kDataBits, 0);
+        obs[s][p] = 0;
+      }
+    }
+  }
+
+  static bool data_qubit(int distance, int basis, const Edge& e, int* index) {
+    int r = e.tile / 8;
+    int m = e.tile % 8;
+    int i = r;
+    int j = 2 * m + 1 + ((r % 2 == 0) ? 1 : 0);
+    int a = (e.port < 2) ? i - 1 : i;
+    int b = (e.port % 2 == 0) ? j - 1 : j;
+    if (a < 0 || b < 0 || a >= distance || b >= distance) return false;
+    int pr = basis ? b : a;
+    int pc = basis ? distance - 1 - a : b;
+    *index = pr * distance + pc;
+    return true;
+  }
+
+  static bool in_support(int distance, int basis, int index) {
+    int r = index / distance;
+    int c = index % distance;
+    return basis ? (r == 0) : (c == 0);
+  }
+
+  void apply(const Window& w, std::deque<Beat>* beats, std::deque<WriteBack>* wbs) {
+    std::vector<std::vector<uint8_t>> masks(w.commit, std::vector<uint8_t>(kDataBits, 0));
+    WriteBack wb;
+    wb.toggle.assign(kTiles, 0);
+    for (const Edge& e : w.edges) {
+      if (e.port < kPortUp) {
+        if (e.layer < w.commit) {
+          int index = 0;
+          if (!data_qubit(w.distance, w.basis, e, &index)) {
+            fprintf(stderr, "generator made an edge outside the code\n");
+            exit(2);
+          }
+          masks[e.layer][index] ^= 1;
+        }
+      } else {
+        int upper = (e.port == kPortDown) ? e.layer : e.layer + 1;
+        if (upper == w.commit && w.commit < w.layers) wb.toggle[e.tile] ^= 1;
+      }
+    }
+    bool any = false;
+    for (int t = 0; t < kTiles; t++) any = any || wb.toggle[t];
+    wb.stream = w.stream;
+    wb.slot = (w.first_seq + w.commit) & 63;
+    wb.basis = w.basis;
+    wb.large = w.distance > 9;
+    wb.none = w.final || !any;
+    wbs->push_back(wb);
+
+    int pauli = w.basis ? 0 : 1;
+    for (int l = 0; l < w.commit; l++) {
+      if (l == 0 && w.model_restart) {
+        frame[w.stream][0].assign(kDataBits, 0);
+        frame[w.stream][1].assign(kDataBits, 0);
+        obs[w.stream][0] = 0;
+        obs[w.stream][1] = 0;
+      }
+      int flip = 0;
+      int parity = 0;
+      for (int k = 0; k < w.distance * w.distance; k++) {
+        frame[w.stream][pauli][k] ^= masks[l][k];
+        if (in_support(w.distance, w.basis, k)) {
+          flip ^= masks[l][k];
+          parity ^= frame[w.stream][pauli][k];
+        }
+      }
+      obs[w.stream][w.basis] = parity;
+      uint32_t seq = w.first_seq + l;
+      int tuser = w.basis | ((w.logical ? 1 : 0) << 1);
+      if (w.logical) {
+        uint64_t data = seq | (uint64_t(flip) << 32) | (uint64_t(parity) << 33);
+        beats->push_back({data, true, w.stream, tuser});
+      } else {
+        beats->push_back({seq | (uint64_t(w.distance) << 32), false, w.stream, tuser});
+        int count = (w.distance * w.distance + 63) / 64;
+        for (int b = 0; b < count; b++) {
+          uint64_t data = 0;
+          for (int k = 0; k < 64; k++) {
+            int bit = b * 64 + k;
+            if (bit < kDataBits && masks[l][bit]) data |= uint64_t(1) << k;
+          }
+          beats->push_back({data, b == count - 1, w.stream, tuser});
+        }
+      }
+    }
+  }
+
+  uint32_t frame_word(int stream, int pauli, int word) const {
+    uint32_t value = 0;
+    for (int k = 0; k < 32; k++) {
+      int bit = word * 32 + k;
+      if (bit < kDataBits && frame[stream][pauli][bit]) value |= 1u << k;
+    }
+    return value;
+  }
+};
+
+// Run generator: runs per stream, windows in descriptor order
+struct Generator {
+  std::mt19937_64 rng;
+  bool large;
+  int logical_pct;
+  int commit_line_pct;
+
+  struct StreamState {
+    bool in_run = false;
+    int distance = 3;
+    int basis_mode = 0;
+    bool logical = false;
+    uint32_t seq = 0;
+    int windows_left = 0;
+    bool first = false;
+  } st[kStreams];
+
+  explicit Generator(uint64_t seed) : rng(seed), large(false), logical_pct(30), commit_line_pct(40) {}
+
+  int pick(int lo, int hi) { return lo + int(rng() % uint64_t(hi - lo + 1)); }
+  bool chance(int pct) { return int(rng() % 100) < pct; }
+
+  void reset_streams() {
+    for (auto& s : st) s = StreamState();
+  }
+
+  Edge random_edge(int distance, int layers, int commit, bool final) {
+    while (true) {
+      Edge e;
+      bool near_line = chance(commit_line_pct);
+      e.layer = near_line ? commit - 1 + pick(0, 1) : pick(0, layers - 1);
+      if (e.layer < 0) e.layer = 0;
+      if (e.layer >= layers) e.layer = layers - 1;
+      int r = pick(0, distance);
+      int m = pick(0, (distance - 3) / 2);
+      e.tile = 8 * r + m;
+      if (chance(65)) {
+        e.port = pick(0, 3);
+        int index = 0;
+        if (!Model::data_qubit(distance, 0, e, &index)) continue;
+        return e;
+      }
+      e.port = chance(50) ? kPortUp : kPortDown;
+      if (e.port == kPortDown && e.layer == 0) continue;
+      if (e.port == kPortUp && e.layer == layers - 1 && final) continue;
+      return e;
+    }
+  }
+
+  void make_windows(int stream, std::vector<Window>* out) {
+    StreamState& s = st[stream];
+    if (!s.in_run) {
+      s.in_run = true;
+      s.distance = 2 * pick(1, (large && stream == 0) ? 8 : 4) + 1;
+      s.basis_mode = pick(0, 2);
+      s.logical = chance(logical_pct);
+      s.windows_left = pick(1, 4);
+      s.first = true;
+    }
+    Window w;
+    w.stream = stream;
+    w.distance = s.distance;
+    w.final = (s.windows_left == 1);
+    if (w.final) {
+      w.layers = chance(20) ? 34 : pick(1, 34);
+      w.commit = w.layers;
+    } else {
+      w.layers = chance(20) ? 34 : pick(2, 34);
+      w.commit = chance(50) ? w.layers / 2 : pick(1, w.layers - 1);
+    }
+    w.first_of_run = s.first;
+    w.logical = s.logical;
+    w.first_seq = s.seq;
+    int count = chance(10) ? 0 : pick(1, 40);
+    std::vector<Edge> edges;
+    for (int k = 0; k < count; k++) {
+      edges.push_back(random_edge(w.distance, w.layers, w.commit, w.final));
+      if (chance(10)) edges.push_back(edges.back());
+    }
+    bool first_basis = true;
+    for (int basis = 0; basis < 2; basis++) {
+      if (s.basis_mode != 2 && s.basis_mode != basis) continue;
+      Window b = w;
+      b.basis = basis;
+      b.model_restart = s.first && first_basis;
+      first_basis = false;
+      b.edges = edges;
+      if (chance(50)) {
+        std::vector<Edge> other;
+        for (int k = 0; k < count; k++) {
+          other.push_back(random_edge(w.distance, w.layers, w.commit, w.final));
+        }
+        b.edges = other;
+      }
+      out->push_back(b);
+    }
+    s.first = false;
+    s.seq += w.commit;
+    s.windows_left--;
+    if (s.windows_left == 0) s.in_run = false;
+  }
+};
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vkuf_commit_tb> dut;
+  uint64_t cycle = 0;
+  int errors = 0;
+
+  Bench() : context(new VerilatedContext), dut(new Vkuf_commit_tb(context.get())) {}
+
+  void error(const char* what) {
+    if (errors < 20) fprintf(stderr, "cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  void tick() {
+    context->timeInc(1);
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    dut->clk = 0;
+    dut->eval();
+    cycle++;
+  }
+};
+
+struct Phase {
+  const char* name;
+  bool large;
+  int windows;
+  int out_ready_pct;
+  int wb_ready_pct;
+  int edge_pct;
+  int reset_at;  // window index after which reset hits, -1 for none
+};
+
+bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
+  Vkuf_commit_tb* dut = bench.dut.get();
+  gen.large = phase.large;
+
+  std::vector<Window> windows;
+  int streams = phase.large ? 1 : kStreams;
+  while (int(windows.size()) < phase.windows) {
+    gen.make_windows(int(gen.rng() % streams), &windows);
+  }
+
+  std::deque<Beat> beats;
+  std::deque<WriteBack> wbs;
+  for (const Window& w : windows) model.apply(w, &beats, &wbs);
+
+  size_t desc_sent = 0;
+  size_t edge_window = 0;
+  size_t edge_index = 0;
+  uint64_t idle = 0;
+  int hold = 0;
+  bool did_reset = false;
+  uint64_t beats_seen = 0;
+
+  while (true) {
+    if (phase.reset_at >= 0 && !did_reset && int(edge_window) == phase.reset_at &&
+        edge_index > 0) {
+      // Reset in mid-traffic: nothing may be offered or accepted meanwhile
+      did_reset = true;
+      dut->rst_n = 0;
+      dut->frame_rd_stream = 0;
+      dut->frame_rd_pauli = 1;
+      dut->frame_rd_word = 0;
+      for (int c = 0; c < 3; c++) {
+        dut->desc_valid = gen.chance(50);
+        dut->edge_valid = gen.chance(50);
+        dut->m_axis_tready = 1;
+        dut->wb_ready = 1;
+        dut->eval();
+        if (dut->m_axis_tvalid || dut->desc_ready || dut->edge_ready)
+          bench.error("ready or valid high in reset");
+        bench.tick();
+      }
+      dut->rst_n = 1;
+      dut->desc_valid = 0;
+      dut->edge_valid = 0;
+      dut->eval();
+      if (dut->observables != 0) bench.error("observables not zero after reset");
+      if (dut->frame_rd_data != 0) bench.error("frame not zero after reset");
+      model.reset();
+      gen.reset_streams();
+      windows.clear();
+      beats.clear();
+      wbs.clear();
+      while (int(windows.size()) < phase.windows / 2) {
+        gen.make_windows(int(gen.rng() % streams), &windows);
+      }
+      for (const Window& w : windows) model.apply(w, &beats, &wbs);
+      desc_sent = 0;
+      edge_window = 0;
+      edge_index = 0;
+      // Descriptor offered in the first cycle after reset
+      const Window& w = windows[0];
+      dut->desc_valid = 1;
+      dut->desc_stream = w.stream;
+      dut->desc_basis = w.basis;
+      dut->desc_first_seq = w.first_seq;
+      dut->desc_layers = w.layers;
+      dut->desc_commit_layers = w.commit;
+      dut->desc_final = w.final;
+      dut->desc_first_of_run = w.first_of_run;
+      dut->desc_distance = w.distance;
+      dut->desc_logical = w.logical;
+      dut->eval();
+      if (!dut->desc_ready) bench.error("descriptor not taken in the first cycle after reset");
+      desc_sent = 1;
+      bench.tick();
+      dut->desc_valid = 0;
+      continue;
+    }
+
+    bool done = desc_sent == windows.size() && edge_window == windows.size() && beats.empty() &&
+                wbs.empty();
+    if (done) break;
+
+    // Descriptor source
+    if (desc_sent < windows.size() && gen.chance(60)) {
+      const Window& w = windows[desc_sent];
+      dut->desc_valid = 1;
+      dut->desc_stream = w.stream;
+      dut->desc_basis = w.basis;
+      dut->desc_first_seq = w.first_seq;
+      dut->desc_layers = w.layers;
+      dut->desc_commit_layers = w.commit;
+      dut->desc_final = w.final;
+      dut->desc_first_of_run = w.first_of_run;
+      dut->desc_distance = w.distance;
+      dut->desc_logical = w.logical;
+    } else if (!dut->desc_valid || !(desc_sent < windows.size())) {
+      dut->desc_valid = 0;
+    }
+
+    // Edge source: a window's edges follow its descriptor
+    bool edge_offer = edge_window < desc_sent && edge_window < windows.size();
+    if (edge_offer && (dut->edge_valid || gen.chance(phase.edge_pct))) {
+      const Window& w = windows[edge_window];
+      dut->edge_valid = 1;
+      if (edge_index < w.edges.size()) {
+        dut->edge_end = 0;
+        dut->edge_layer = w.edges[edge_index].layer;
+        dut->edge_tile = w.edges[edge_index].tile;
+        dut->edge_port = w.edges[edge_index].port;
+      } else {
+        dut->edge_end = 1;
+        dut->edge_layer = (edge_window * 7) % 64;
+        dut->edge_tile = (edge_window * 37) % 256;
+        dut->edge_port = edge_window % 8;
+      }
+    } else {
+      dut->edge_valid = 0;
+    }
+
+    // Sinks
+    if (hold > 0) {
+      hold--;
+      dut->m_axis_tready = 0;
+    } else {
+      if (gen.chance(1)) hold = gen.pick(20, 300);
+      dut->m_axis_tready = gen.chance(phase.out_ready_pct);
+    }
+    dut->wb_ready = gen.chance(phase.wb_ready_pct);
+    dut->frame_rd_stream = gen.pick(0, 3);
+    dut->frame_rd_pauli = gen.pick(0, 1);
+    dut->frame_rd_word = gen.pick(0, 15);
+    dut->eval();
+
+    bool progress = false;
+    bool desc_taken = dut->desc_valid && dut->desc_ready;
+    bool edge_taken = dut->edge_valid && dut->edge_ready;
+    if (desc_sent > edge_window && !dut->busy && !desc_taken) {
+      bench.error("not busy with a window outstanding");
+    }
+    if (desc_taken) {
+      desc_sent++;
+      progress = true;
+    }
+    if (edge_taken) {
+      if (edge_index < windows[edge_window].edges.size()) {
+        edge_index++;
+      } else {
+        edge_window++;
+        edge_index = 0;
+      }
+      progress = true;
+    }
+    if (dut->m_axis_tvalid && dut->m_axis_tready) {
+      progress = true;
+      beats_seen++;
+      if (beats.empty()) {
+        bench.error("unexpected output beat");
+      } else {
+        const Beat& b = beats.front();
+        if (dut->m_axis_tdata != b.data || bool(dut->m_axis_tlast) != b.last ||
+            int(dut->m_axis_tid) != b.tid || int(dut->m_axis_tuser) != b.tuser) {
+          char text[256];
+          snprintf(text, sizeof text,
+                   "beat %llu: seen data %016llx last %d tid %d tuser %d, expected %016llx %d %d %d",
+                   (unsigned long long)beats_seen, (unsigned long long)dut->m_axis_tdata,
+                   int(dut->m_axis_tlast), int(dut->m_axis_tid), int(dut->m_axis_tuser),
+                   (unsigned long long)b.data, int(b.last), b.tid, b.tuser);
+          bench.error(text);
+        }
+        beats.pop_front();
+      }
+    }
+    if (dut->wb_valid && dut->wb_ready) {
+      progress = true;
+      if (wbs.empty()) {
+        bench.error("unexpected write-back");
+      } else {
+        const WriteBack& e = wbs.front();
+        bool match = int(dut->wb_stream) == e.stream && int(dut->wb_slot) == e.slot &&
+                     int(dut->wb_basis) == e.basis && bool(dut->wb_large) == e.large &&
+                     bool(dut->wb_none) == e.none;
+        for (int t = 0; t < kTiles; t++) {
+          int bit = (dut->wb_toggle[t / 32] >> (t % 32)) & 1;
+          if (bit != e.toggle[t]) match = false;
+        }
+        if (!match) {
+          char text[200];
+          snprintf(text, sizeof text,
+                   "write-back: seen stream %d slot %d basis %d large %d none %d, expected "
+                   "%d %d %d %d %d",
+                   int(dut->wb_stream), int(dut->wb_slot), int(dut->wb_basis),
+                   int(dut->wb_large), int(dut->wb_none), e.stream, e.slot, e.basis,
+                   int(e.large), int(e.none));
+          bench.error(text);
+        }
+        wbs.pop_front();
+      }
+    }
+    bench.tick();
+    if (desc_taken) dut->desc_valid = 0;
+    if (edge_taken) dut->edge_valid = 0;
+
+    idle = progress ? 0 : idle + 1;
+    if (idle > 2000 + 300) {
+      char text[200];
+      snprintf(text, sizeof text,
+               "watchdog: no progress (descriptors %zu/%zu, edge window %zu index %zu, beats "
+               "left %zu, write-backs left %zu)",
+               desc_sent, windows.size(), edge_window, edge_index, beats.size(), wbs.size());
+      bench.error(text);
+      return false;
+    }
+    if (bench.errors > 20) return false;
+  }
+
+  // Quiet: observables and frames against the model
+  dut->desc_valid = 0;
+  dut->edge_valid = 0;
+  for (int c = 0; c < 4; c++) bench.tick();
+  if (dut->busy) bench.error("busy with nothing left to commit");
+  for (int s = 0; s < kStreams; s++) {
+    int expected = model.obs[s][0] | (model.obs[s][1] << 1);
+    int seen = (dut->observables >> (2 * s)) & 3;
+    if (seen != expected) {
+      char text[100];
+      snprintf(text, sizeof text, "stream %d observables seen %d expected %d", s, seen, expected);
+      bench.error(text);
+    }
+    for (int p = 0; p < 2; p++) {
+      for (int word = 0; word < kFrameWords; word++) {
+        dut->frame_rd_stream = s;
+        dut->frame_rd_pauli = p;
+        dut->frame_rd_word = word;
+        bench.tick();
+        uint32_t expected_word = model.frame_word(s, p, word);
+        if (dut->frame_rd_data != expected_word) {
+          char text[120];
+          snprintf(text, sizeof text, "frame stream %d pauli %d word %d seen %08x expected %08x",
+                   s, p, word, dut->frame_rd_data, expected_word);
+          bench.error(text);
+        }
+      }
+    }
+  }
+  printf("phase %-22s windows %4zu beats %6llu cycle %8llu errors %d\n", phase.name,
+         windows.size(), (unsigned long long)beats_seen, (unsigned long long)bench.cycle,
+         bench.errors);
+  return bench.errors == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int k = 1; k < argc; k++) {
+    std::string arg = argv[k];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+  }
+  Bench bench;
+  bench.context->commandArgs(argc, argv);
+  Generator gen(seed);
+  Model model;
+  model.reset();
+
+  Vkuf_commit_tb* dut = bench.dut.get();
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->desc_valid = 0;
+  dut->edge_valid = 0;
+  dut->wb_ready = 0;
+  dut->m_axis_tready = 0;
+  dut->eval();
+  for (int c = 0; c < 4; c++) bench.tick();
+  dut->rst_n = 1;
+
+  const Phase phases[] = {
+      {"small streams, free", false, 120, 100, 100, 100, -1},
+      {"small streams, held", false, 120, 30, 40, 70, -1},
+      {"large, random", true, 80, 70, 60, 80, -1},
+      {"reset in traffic", false, 120, 60, 60, 80, 20},
+      {"after reset, large", true, 60, 90, 90, 90, -1},
+  };
+  bool ok = true;
+  for (const Phase& phase : phases) {
+    if (!run_phase(bench, gen, model, phase)) {
+      ok = false;
+      break;
+    }
+  }
+  dut->final();
+#if VM_COVERAGE
+  bench.context->coveragep()->write(
+      (std::string("coverage_commit_") + std::to_string(seed) + ".dat").c_str());
+#endif
+  printf("test-commit seed %llu: %s (%d errors)\n", (unsigned long long)seed,
+         ok ? "PASS" : "FAIL", bench.errors);
+  return ok ? 0 : 1;
+}

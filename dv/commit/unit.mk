@@ -1,0 +1,24 @@
+# Commit unit and correction output testbench
+
+COMMIT_BUILD := $(BUILD)/commit
+COMMIT_SEEDS := 1 2 3 4
+COMMIT_SOURCES := $(shell sed 's/^/$(subst /,\/,$(ROOT))\//' rtl/kuf_commit.f) \
+    rtl/checkers/kuf_commit_checker.sv rtl/checkers/kuf_output_checker.sv \
+    dv/commit/kuf_commit_tb.sv
+
+TEST_TARGETS += test-commit
+LINT_BUILDS += kuf_commit
+LINT_TOP_kuf_commit := kuf_commit
+
+$(COMMIT_BUILD)/Vkuf_commit_tb: $(COMMIT_SOURCES) dv/commit/tb_commit.cpp rtl/include/kuf_defs.vh
+	@mkdir -p $(COMMIT_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	    -Irtl/include --top-module kuf_commit_tb -Mdir $(COMMIT_BUILD) \
+	    -CFLAGS "$(CXXFLAGS_DV)" -o Vkuf_commit_tb \
+	    $(COMMIT_SOURCES) $(ROOT)/dv/commit/tb_commit.cpp
+
+.PHONY: test-commit
+test-commit: $(COMMIT_BUILD)/Vkuf_commit_tb
+	@for seed in $(COMMIT_SEEDS); do \
+	    $(COMMIT_BUILD)/Vkuf_commit_tb +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done

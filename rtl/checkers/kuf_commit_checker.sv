@@ -1,0 +1,257 @@
+// Commit unit checker
+
+`include "kuf_defs.vh"
+
+module kuf_commit_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     desc_valid,
+    input logic                     desc_ready,
+    input logic [`KUF_STREAM_W-1:0] desc_stream,
+    input logic [ `KUF_BASIS_W-1:0] desc_basis,
+    input logic [   `KUF_SEQ_W-1:0] desc_first_seq,
+    input logic [ `KUF_LAYER_W-1:0] desc_layers,
+    input logic [ `KUF_LAYER_W-1:0] desc_commit_layers,
+    input logic                     desc_final,
+    input logic                     desc_first_of_run,
+    input logic [  `KUF_DIST_W-1:0] desc_distance,
+    input logic                     desc_logical,
+
+    input logic                          edge_valid,
+    input logic                          edge_ready,
+    input logic                          edge_end,
+    input logic [      `KUF_LAYER_W-1:0] edge_layer,
+    input logic [       `KUF_TILE_W-1:0] edge_tile,
+    input logic [$clog2(`KUF_PORTS)-1:0] edge_port,
+
+    input logic                         wb_valid,
+    input logic                         wb_ready,
+    input logic [    `KUF_STREAM_W-1:0] wb_stream,
+    input logic [`KUF_ROUND_SLOT_W-1:0] wb_slot,
+    input logic [     `KUF_BASIS_W-1:0] wb_basis,
+    input logic                         wb_large,
+    input logic                         wb_none,
+    input logic [       `KUF_TILES-1:0] wb_toggle,
+
+    input logic                      rec_valid,
+    input logic                      rec_ready,
+    input logic [ `KUF_STREAM_W-1:0] rec_stream,
+    input logic                      rec_basis,
+    input logic [    `KUF_SEQ_W-1:0] rec_seq,
+    input logic                      rec_logical,
+    input logic [   `KUF_DIST_W-1:0] rec_distance,
+    input logic [`KUF_DATA_BITS-1:0] rec_mask,
+    input logic                      rec_flip,
+    input logic                      rec_obs,
+
+    input logic [                            1:0] desc_count_reg,
+    input logic                                   window_start,
+    input logic [              `KUF_STREAM_W-1:0] head_stream,
+    input logic [                `KUF_DIST_W-1:0] head_distance,
+    input logic [               `KUF_LAYER_W-1:0] head_layers,
+    input logic [               `KUF_LAYER_W-1:0] head_commit_layers,
+    input logic                                   head_final,
+    input logic                                   e1_valid_reg,
+    input logic                                   e1_end_reg,
+    input logic                                   e1_spatial,
+    input logic                                   e1_down,
+    input logic [               `KUF_LAYER_W-1:0] e1_layer_reg,
+    input logic [                `KUF_DIST_W-1:0] array_a,
+    input logic [                `KUF_DIST_W-1:0] array_b,
+    input logic [               `KUF_LAYER_W-1:0] win_layers_reg,
+    input logic [                `KUF_DIST_W-1:0] win_distance_reg,
+    input logic [               `KUF_LAYER_W-1:0] win_commit_layers_reg,
+    input logic [              `KUF_STREAM_W-1:0] win_stream_reg,
+    input logic                                   win_z,
+    input logic                                   read_pending_reg,
+    input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_x_flat,
+    input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_z_flat
+);
+
+  localparam DATA_BITS = `KUF_DATA_BITS;
+
+  // Handshakes hold
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid &&
+      $stable(
+      {desc_stream, desc_basis, desc_first_seq, desc_layers, desc_commit_layers,
+               desc_final, desc_first_of_run, desc_distance, desc_logical}
+  ));
+
+  a_edge_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_valid && !edge_ready |=> edge_valid && $stable(
+      {edge_end, edge_layer, edge_tile, edge_port}
+  ));
+
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && !wb_ready |=> wb_valid &&
+      $stable(
+      {wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle}
+  ));
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid &&
+      $stable(
+      {rec_stream, rec_basis, rec_seq, rec_logical, rec_distance, rec_mask, rec_flip, rec_obs}
+  ));
+
+  // Descriptor FIFO bounds
+  a_desc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count_reg <= 2'd2);
+
+  // Window shape
+  a_window_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_start |-> head_layers != '0 && head_layers <= `KUF_LAYERS &&
+      head_commit_layers <= head_layers &&
+      (head_final ? head_commit_layers == head_layers : head_commit_layers < head_layers));
+
+  a_basis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc_basis == `KUF_BASIS_X || desc_basis == `KUF_BASIS_Z);
+
+  a_small_streams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_start && head_stream != '0 |-> head_distance <= `KUF_SMALL_DIST_MAX);
+
+  // Edges lie in the window and spatial edges in the code
+  a_edge_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_valid_reg && !e1_end_reg |-> e1_layer_reg < win_layers_reg &&
+      !(e1_down && e1_layer_reg == '0));
+
+  a_edge_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_valid_reg && !e1_end_reg && e1_spatial |->
+      array_a < win_distance_reg && array_b < win_distance_reg);
+
+  // Running observable equals the frame parity over the support
+  function automatic logic [DATA_BITS-1:0] support(input logic [`KUF_DIST_W-1:0] distance,
+                                                   input logic basis);
+    logic [DATA_BITS-1:0] bits;
+    bits = '0;
+    for (int k = 0; k < `KUF_DATA_ROWS; k++) begin
+      if (k < distance) begin
+        if (basis) bits[k] = 1'b1;
+        else bits[k*distance] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  logic [DATA_BITS-1:0] frame_now;
+  assign frame_now = win_z ? frame_x_flat[win_stream_reg*DATA_BITS+:DATA_BITS] :
+      frame_z_flat[win_stream_reg*DATA_BITS+:DATA_BITS];
+
+  a_observable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pending_reg |=> rec_obs == ^(frame_now & support(
+      win_distance_reg, win_z
+  )));
+
+  a_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> rec_flip == ^(rec_mask & support(
+      rec_distance, rec_basis
+  )));
+
+  a_mask_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> (rec_mask >> ({5'd0, rec_distance} * {5'd0, rec_distance})) == '0);
+
+  // One write-back and exactly the commit layers as records per window
+  logic                  seen_window_reg;
+  logic [`KUF_LAYER_W:0] rec_count_reg;
+  logic [           1:0] wb_count_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_window_reg <= 1'b0;
+      rec_count_reg <= '0;
+      wb_count_reg <= '0;
+    end else if (window_start) begin
+      seen_window_reg <= 1'b1;
+      rec_count_reg <= '0;
+      wb_count_reg <= '0;
+    end else begin
+      if (rec_valid && rec_ready) rec_count_reg <= rec_count_reg + 1'b1;
+      if (wb_valid && wb_ready) wb_count_reg <= wb_count_reg + 1'b1;
+    end
+  end
+
+  a_records_per_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_start && seen_window_reg |->
+      rec_count_reg == {1'b0, win_commit_layers_reg} && wb_count_reg == 2'd1);
+
+  c_restart_window :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready && desc_first_of_run);
+
+endmodule
+
+bind kuf_commit kuf_commit_checker u_commit_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .desc_valid           (desc_valid),
+    .desc_ready           (desc_ready),
+    .desc_stream          (desc_stream),
+    .desc_basis           (desc_basis),
+    .desc_first_seq       (desc_first_seq),
+    .desc_layers          (desc_layers),
+    .desc_commit_layers   (desc_commit_layers),
+    .desc_final           (desc_final),
+    .desc_first_of_run    (desc_first_of_run),
+    .desc_distance        (desc_distance),
+    .desc_logical         (desc_logical),
+    .edge_valid           (edge_valid),
+    .edge_ready           (edge_ready),
+    .edge_end             (edge_end),
+    .edge_layer           (edge_layer),
+    .edge_tile            (edge_tile),
+    .edge_port            (edge_port),
+    .wb_valid             (wb_valid),
+    .wb_ready             (wb_ready),
+    .wb_stream            (wb_stream),
+    .wb_slot              (wb_slot),
+    .wb_basis             (wb_basis),
+    .wb_large             (wb_large),
+    .wb_none              (wb_none),
+    .wb_toggle            (wb_toggle),
+    .rec_valid            (rec_valid),
+    .rec_ready            (rec_ready),
+    .rec_stream           (rec_stream),
+    .rec_basis            (rec_basis),
+    .rec_seq              (rec_seq),
+    .rec_logical          (rec_logical),
+    .rec_distance         (rec_distance),
+    .rec_mask             (rec_mask),
+    .rec_flip             (rec_flip),
+    .rec_obs              (rec_obs),
+    .desc_count_reg       (desc_count_reg),
+    .window_start         (window_start),
+    .head_stream          (head_stream),
+    .head_distance        (head_distance),
+    .head_layers          (head_layers),
+    .head_commit_layers   (head_commit_layers),
+    .head_final           (head_final),
+    .e1_valid_reg         (e1_valid_reg),
+    .e1_end_reg           (e1_end_reg),
+    .e1_spatial           (e1_spatial),
+    .e1_down              (e1_down),
+    .e1_layer_reg         (e1_layer_reg),
+    .array_a              (array_a),
+    .array_b              (array_b),
+    .win_layers_reg       (win_layers_reg),
+    .win_distance_reg     (win_distance_reg),
+    .win_commit_layers_reg(win_commit_layers_reg),
+    .win_stream_reg       (win_stream_reg),
+    .win_z                (win_z),
+    .read_pending_reg     (read_pending_reg),
+    .frame_x_flat         (frame_x_flat),
+    .frame_z_flat         (frame_z_flat)
+);

@@ -1,0 +1,124 @@
+// Correction output checker
+
+`include "kuf_defs.vh"
+
+module kuf_output_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic rec_valid,
+    input logic rec_ready,
+
+    input logic [     `KUF_AXIS_W-1:0] m_axis_tdata,
+    input logic                        m_axis_tvalid,
+    input logic                        m_axis_tready,
+    input logic                        m_axis_tlast,
+    input logic [   `KUF_STREAM_W-1:0] m_axis_tid,
+    input logic [`KUF_OUT_TUSER_W-1:0] m_axis_tuser
+);
+
+  localparam SEQ_W = `KUF_SEQ_W;
+  localparam DIST_W = `KUF_DIST_W;
+  localparam AXIS_W = `KUF_AXIS_W;
+
+  logic beat_fire;
+  assign beat_fire = m_axis_tvalid && m_axis_tready;
+
+  // Nothing offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  // AXI4-Stream: valid held and payload stable until ready
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid &&
+      $stable(
+      {m_axis_tdata, m_axis_tlast, m_axis_tid, m_axis_tuser}
+  ));
+
+  // Packet framing: stream and user bits constant, beat count by kind
+  logic                        in_packet_reg;
+  logic [                 3:0] beats_reg;
+  logic [          DIST_W-1:0] distance_reg;
+  logic [   `KUF_STREAM_W-1:0] tid_reg;
+  logic [`KUF_OUT_TUSER_W-1:0] tuser_reg;
+  logic [          DIST_W-1:0] distance_now;
+  logic [                 3:0] beats_now;
+  logic [        2*DIST_W-1:0] expected_mask_beats;
+
+  assign distance_now = in_packet_reg ? distance_reg : m_axis_tdata[SEQ_W+:DIST_W];
+  assign beats_now = in_packet_reg ? beats_reg + 1'b1 : 4'd1;
+  assign expected_mask_beats = (distance_now * distance_now + (AXIS_W - 1)) >> $clog2(AXIS_W);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet_reg <= 1'b0;
+      beats_reg <= '0;
+    end else if (beat_fire) begin
+      in_packet_reg <= !m_axis_tlast;
+      beats_reg <= beats_now;
+      if (!in_packet_reg) begin
+        distance_reg <= m_axis_tdata[SEQ_W+:DIST_W];
+        tid_reg <= m_axis_tid;
+        tuser_reg <= m_axis_tuser;
+      end
+    end
+  end
+
+  a_packet_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && in_packet_reg |-> m_axis_tid == tid_reg && m_axis_tuser == tuser_reg);
+
+  a_logical_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && m_axis_tuser[`KUF_OUT_U_KIND] == `KUF_REC_LOGICAL |-> m_axis_tlast &&
+      !in_packet_reg && m_axis_tdata[`KUF_AXIS_W-1:SEQ_W+2] == '0);
+
+  a_header_distance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && !in_packet_reg && m_axis_tuser[`KUF_OUT_U_KIND] == `KUF_REC_MASK |->
+      m_axis_tdata[SEQ_W+:DIST_W] >= `KUF_DIST_MIN &&
+      m_axis_tdata[SEQ_W+:DIST_W] <= `KUF_DIST_MAX &&
+      m_axis_tdata[`KUF_AXIS_W-1:SEQ_W+DIST_W] == '0);
+
+  a_mask_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && m_axis_tuser[`KUF_OUT_U_KIND] == `KUF_REC_MASK |->
+      m_axis_tlast == ({6'd0, beats_now} == expected_mask_beats + 1'b1));
+
+  // Every record leaves as exactly one packet
+  logic [1:0] open_records_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_records_reg <= '0;
+    end else begin
+      open_records_reg <= open_records_reg + {1'b0, rec_valid && rec_ready} -
+          {1'b0, beat_fire && m_axis_tlast};
+    end
+  end
+
+  a_record_packets :
+  assert property (@(posedge clk) disable iff (!rst_n) open_records_reg <= 2'd1);
+
+  a_no_stray_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire && m_axis_tlast |-> open_records_reg == 2'd1 || (rec_valid && rec_ready));
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
+endmodule
+
+bind kuf_output kuf_output_checker u_output_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tid   (m_axis_tid),
+    .m_axis_tuser (m_axis_tuser)
+);
