@@ -1,0 +1,719 @@
+// Tile testbench: a small grid of tiles checked against the decode rules of the specification
+#include "Vtile_grid_tb.h"
+#include "verilated.h"
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+
+#ifndef TB_ROWS
+#define TB_ROWS 6
+#endif
+#ifndef TB_SLOTS
+#define TB_SLOTS 2
+#endif
+#ifndef TB_LAYERS
+#define TB_LAYERS 6
+#endif
+#ifndef TB_SLICES
+#define TB_SLICES 0
+#endif
+
+namespace {
+
+constexpr int kRows = TB_ROWS;
+constexpr int kSlots = TB_SLOTS;
+constexpr int kTiles = kRows * kSlots;
+constexpr int kLayers = TB_LAYERS;
+constexpr int kLinks = 4;
+constexpr int kPortUp = 4;
+constexpr int kPortDown = 5;
+constexpr int kWatchdog = 20000;
+
+enum Role { kOff = 0, kNeighbour = 1, kBoundary = 2 };
+enum Cmd { kNop = 0, kLoad = 1, kMerge = 2, kOdd = 3, kGrow = 4, kPeel = 5 };
+enum AccOp { kRead = 0, kMark = 1, kReadMark = 2, kToggle = 3 };
+
+int failures = 0;
+#define CHECK(cond, ...)                      \
+  do {                                        \
+    if (!(cond)) {                            \
+      ++failures;                             \
+      if (failures < 40) {                    \
+        std::printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+        std::printf(__VA_ARGS__);             \
+        std::printf("\n");                    \
+      }                                       \
+    }                                         \
+  } while (0)
+
+// Bit access on Verilator port types
+template <class T>
+uint64_t get_bits(const T& value, int lsb, int width) {
+  return (static_cast<uint64_t>(value) >> lsb) & ((width == 64) ? ~0ull : ((1ull << width) - 1));
+}
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& value, int lsb, int width) {
+  uint64_t out = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    out |= static_cast<uint64_t>((value[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return out;
+}
+template <class T>
+void set_bit(T& value, int bit, bool on) {
+  if (on) value |= (static_cast<T>(1) << bit);
+  else value &= ~(static_cast<T>(1) << bit);
+}
+template <std::size_t N>
+void set_bit(VlWide<N>& value, int bit, bool on) {
+  if (on) value[bit / 32] |= (1u << (bit % 32));
+  else value[bit / 32] &= ~(1u << (bit % 32));
+}
+template <class T>
+void clear_all(T& value) { value = 0; }
+template <std::size_t N>
+void clear_all(VlWide<N>& value) { for (std::size_t i = 0; i < N; ++i) value[i] = 0; }
+
+// Geometry of the conventions page, written out independently of the RTL
+struct Geometry {
+  int distance = 3;
+  int role[kTiles][kLinks];
+  int peer[kTiles][kLinks];
+  bool in_code[kTiles];
+
+  void build(int d) {
+    distance = d;
+    for (int t = 0; t < kTiles; ++t) {
+      int r = t / kSlots, m = t % kSlots;
+      int i = r, j = 2 * m + 1 + (r % 2 == 0 ? 1 : 0);
+      in_code[t] = (i <= d) && (j >= 1) && (j <= d - 1);
+      for (int p = 0; p < kLinks; ++p) {
+        int a = i - 1 + p / 2, b = j - 1 + p % 2;
+        int pi = i - 1 + 2 * (p / 2), pj = j - 1 + 2 * (p % 2);
+        bool data_in = a >= 0 && b >= 0 && a < d && b < d;
+        bool peer_x = pi >= 0 && pi <= d && pj >= 1 && pj <= d - 1;
+        role[t][p] = !in_code[t] || !data_in ? kOff : (peer_x ? kNeighbour : kBoundary);
+        int pr = pi, pm = (pj - 1 - (pr % 2 == 0 ? 1 : 0)) / 2;
+        peer[t][p] = (role[t][p] == kNeighbour) ? pr * kSlots + pm : -1;
+      }
+    }
+  }
+};
+
+struct Vertex {
+  int root = 0;
+  int half = 0;
+  bool defect = false, parity = false, erasure = false, busy = false, bhalf = false;
+};
+
+// Synchronous decode rules of the specification
+struct Model {
+  Geometry geo;
+  int layers = 1, commit = 0;
+  bool final_window = true, time_edges = false;
+  std::vector<Vertex> v;
+
+  static int id(int l, int t) { return 1 + kTiles * l + t; }
+  int index(int l, int t) const { return l * kTiles + t; }
+  int role(int l, int t, int p) const {
+    if (p < kLinks) return geo.role[t][p];
+    if (!time_edges || !geo.in_code[t]) return kOff;
+    if (p == kPortUp) return (l == layers - 1) ? (final_window ? kOff : kBoundary) : kNeighbour;
+    return l == 0 ? kOff : kNeighbour;
+  }
+  // Far end of a neighbour edge: vertex index and its port
+  bool far_end(int l, int t, int p, int& far_index, int& far_port) const {
+    if (role(l, t, p) != kNeighbour) return false;
+    if (p < kLinks) { far_index = index(l, geo.peer[t][p]); far_port = 3 - p; }
+    else if (p == kPortUp) { far_index = index(l + 1, t); far_port = kPortDown; }
+    else { far_index = index(l - 1, t); far_port = kPortUp; }
+    return true;
+  }
+
+  void load(const std::vector<int>& defects, const std::vector<int>& erasures) {
+    v.assign(layers * kTiles, Vertex());
+    for (int l = 0; l < layers; ++l)
+      for (int t = 0; t < kTiles; ++t) {
+        Vertex& x = v[index(l, t)];
+        int er = 0;
+        bool bh = false;
+        for (int p = 0; p < kLinks; ++p)
+          if ((erasures[index(l, t)] >> p & 1) && geo.role[t][p] != kOff) {
+            er |= 1 << p;
+            if (geo.role[t][p] == kBoundary) bh = true;
+          }
+        x.root = id(l, t);
+        x.half = er;
+        x.defect = x.parity = defects[index(l, t)];
+        x.erasure = x.busy = er != 0;
+        x.bhalf = bh;
+      }
+  }
+
+  bool full(int l, int t, int p) const {
+    const Vertex& x = v[index(l, t)];
+    if (!(x.half >> p & 1)) return false;
+    int r = role(l, t, p);
+    if (r == kBoundary) return x.bhalf;
+    int fi, fp;
+    if (!far_end(l, t, p, fi, fp)) return false;
+    return v[fi].half >> fp & 1;
+  }
+
+  // Components over fully grown edges: root = min ID or 0, parity = XOR of defects on the root
+  void merge() {
+    int n = layers * kTiles;
+    std::vector<int> comp(n, -1);
+    for (int s = 0; s < n; ++s) {
+      if (comp[s] >= 0) continue;
+      std::vector<int> list{s};
+      comp[s] = s;
+      bool boundary = false;
+      int min_id = id(s / kTiles, s % kTiles);
+      bool parity = false;
+      for (std::size_t k = 0; k < list.size(); ++k) {
+        int u = list[k], l = u / kTiles, t = u % kTiles;
+        min_id = std::min(min_id, id(l, t));
+        parity ^= v[u].defect;
+        for (int p = 0; p < 6; ++p) {
+          if (!full(l, t, p)) continue;
+          if (role(l, t, p) == kBoundary) { boundary = true; continue; }
+          int fi, fp;
+          far_end(l, t, p, fi, fp);
+          if (comp[fi] < 0) { comp[fi] = s; list.push_back(fi); }
+        }
+      }
+      int root = boundary ? 0 : min_id;
+      for (int u : list) {
+        v[u].root = root;
+        v[u].parity = (root != 0) && (id(u / kTiles, u % kTiles) == root) && parity;
+        v[u].busy = false;
+      }
+    }
+  }
+
+  bool any_odd() const {
+    for (const Vertex& x : v) if (x.parity && x.root != 0) return true;
+    return false;
+  }
+
+  void odd() {
+    std::vector<bool> odd_root(layers * kTiles + 1, false);
+    for (std::size_t u = 0; u < v.size(); ++u)
+      if (v[u].parity && v[u].root == id(u / kTiles, u % kTiles)) odd_root[v[u].root] = true;
+    for (Vertex& x : v) { x.parity = x.root != 0 && odd_root[x.root]; x.busy = false; }
+  }
+
+  // h_v' = h_v | odd_u & h_u | odd_v, boundary edges as written in the Decode section
+  void grow() {
+    std::vector<Vertex> next = v;
+    for (int l = 0; l < layers; ++l)
+      for (int t = 0; t < kTiles; ++t) {
+        int u = index(l, t);
+        bool odd_u = v[u].parity;
+        bool any_boundary_grown = false;
+        for (int p = 0; p < 6; ++p) {
+          int r = role(l, t, p);
+          if (r == kOff) continue;
+          bool h = v[u].half >> p & 1;
+          bool grown = h || odd_u;
+          if (r == kNeighbour) {
+            int fi, fp;
+            far_end(l, t, p, fi, fp);
+            grown = grown || (v[fi].parity && (v[fi].half >> fp & 1));
+          } else if (odd_u && h) {
+            any_boundary_grown = true;
+          }
+          if (grown) next[u].half |= 1 << p;
+        }
+        if (any_boundary_grown) next[u].bhalf = true;
+        next[u].parity = v[u].parity && v[u].root == id(l, t);
+      }
+    v = next;
+  }
+
+  int word(int u) const {
+    const Vertex& x = v[u];
+    return x.root | x.half << 13 | x.defect << 19 | x.parity << 20 | x.erasure << 21 |
+           x.busy << 22 | x.bhalf << 23;
+  }
+};
+
+class Bench {
+ public:
+  Vtile_grid_tb* top;
+  VerilatedContext* context;
+  uint64_t cycle = 0;
+  Model model;
+
+  // Each bench owns a context, so the layer store starts from its own random state
+  explicit Bench(int rand_seed) {
+    context = new VerilatedContext;
+    context->randReset(2);
+    context->randSeed(rand_seed);
+    top = new Vtile_grid_tb(context);
+    top->clk = 0;
+    top->rst_n = 0;
+    idle_inputs();
+    top->eval();
+    for (int i = 0; i < 4; ++i) tick();
+    top->rst_n = 1;
+    tick();
+  }
+  ~Bench() {
+    top->final();
+    delete top;
+    delete context;
+  }
+
+  void idle_inputs() {
+    top->cmd_valid = 0;
+    top->cmd_code = 0;
+    top->load_valid = 0;
+    top->acc_valid = 0;
+    clear_all(top->tok_ready);
+  }
+
+  void tick() {
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
+    top->clk = 0;
+    top->eval();
+    context->timeInc(1);
+    ++cycle;
+  }
+
+  void configure(int d, int layers, int commit, bool final_window, bool time_edges) {
+    model.geo.build(d);
+    model.layers = layers;
+    model.commit = commit;
+    model.final_window = final_window;
+    model.time_edges = time_edges;
+    top->cfg_distance = d;
+    top->cfg_layers = layers;
+    top->cfg_commit_layers = commit;
+    top->cfg_final = final_window;
+    top->cfg_time_edges = time_edges;
+  }
+
+  void command(int code) {
+    top->cmd_valid = 1;
+    top->cmd_code = code;
+    tick();
+    top->cmd_valid = 0;
+  }
+
+  void load(const std::vector<int>& defects, const std::vector<int>& erasures) {
+    command(kLoad);
+    for (int l = 0; l < model.layers; ++l) {
+      top->load_valid = 1;
+      top->load_layer = l;
+      clear_all(top->load_defect);
+      clear_all(top->load_erasure);
+      for (int t = 0; t < kTiles; ++t) {
+        set_bit(top->load_defect, t, defects[l * kTiles + t]);
+        for (int p = 0; p < kLinks; ++p)
+          set_bit(top->load_erasure, t * kLinks + p, erasures[l * kTiles + t] >> p & 1);
+      }
+      tick();
+    }
+    top->load_valid = 0;
+    model.load(defects, erasures);
+  }
+
+  bool tile_active() {
+    for (int t = 0; t < kTiles; ++t)
+      if (get_bits(top->cpl_active, t, 1) || get_bits(top->tok_valid, t, 1)) return true;
+    return false;
+  }
+
+  // Runs one phase to quiet, delivering tokens like the window manager does
+  int run_phase(int code, int first_toggle = -1, int toggle_delay = 0) {
+    command(code);
+    int quiet = 0;
+    int since_toggle = 100;
+    int pending_root = -1;
+    bool went_quiet = false;
+    static const bool trace = std::getenv("TB_TRACE") != nullptr;
+    uint64_t start = cycle;
+    while (quiet < 6 || cycle - start < 8) {
+      if (cycle - start > kWatchdog) {
+        CHECK(false, "phase %d watchdog after %d cycles", code, kWatchdog);
+        return -1;
+      }
+      clear_all(top->tok_ready);
+      top->acc_valid = 0;
+      if (first_toggle >= 0 && static_cast<int>(cycle - start) == toggle_delay) {
+        pending_root = first_toggle;
+        first_toggle = -1;
+      }
+      if (pending_root >= 0) {
+        top->acc_valid = 1;
+        top->acc_op = kToggle;
+        top->acc_layer = (pending_root - 1) / kTiles;
+        top->acc_tile = (pending_root - 1) % kTiles;
+        pending_root = -1;
+        since_toggle = 0;
+      } else {
+        for (int t = 0; t < kTiles; ++t)
+          if (get_bits(top->tok_valid, t, 1)) {
+            int root = static_cast<int>(get_bits(top->tok_root, t * 13, 13));
+            CHECK(code == kMerge, "token outside MERGE from tile %d", t);
+            CHECK(root != 0, "token for the boundary from tile %d", t);
+            CHECK(root <= model.layers * kTiles, "token root %d out of range", root);
+            set_bit(top->tok_ready, t, true);
+            pending_root = root;
+            break;
+          }
+      }
+      // The toggle counts as activity only until the tile's own flag shows it,
+      // the shortest hold the unit interfaces allow
+      bool busy = tile_active() || pending_root >= 0 || since_toggle < 2;
+      if (trace)
+        std::printf("  trace phase %d cycle %llu active %d toggle %d since %d\n", code,
+                    static_cast<unsigned long long>(cycle - start), tile_active(),
+                    static_cast<int>(top->acc_valid), since_toggle);
+      // Once everything is quiet, two cycles after the command has landed,
+      // nothing may wake up again (pipeline model counterexample without the
+      // one-cycle hold after the last job)
+      if (cycle - start >= 3 && busy && went_quiet)
+        CHECK(false, "phase %d: activity %llu cycles in, after the tiles were quiet", code,
+              static_cast<unsigned long long>(cycle - start));
+      if (cycle - start >= 3 && !busy) went_quiet = true;
+      tick();
+      ++since_toggle;
+      quiet = busy ? 0 : quiet + 1;
+    }
+    clear_all(top->tok_ready);
+    top->acc_valid = 0;
+    return static_cast<int>(cycle - start);
+  }
+
+  struct Response {
+    bool valid;
+    int word, far_half, far_visited, role_edge, role_boundary;
+  };
+
+  Response access(int op, int l, int t) {
+    top->acc_valid = 1;
+    top->acc_op = op;
+    top->acc_layer = l;
+    top->acc_tile = t;
+    tick();
+    top->acc_valid = 0;
+    tick();
+    Response r;
+    r.valid = top->resp_valid;
+    r.word = top->resp_word;
+    r.far_half = top->resp_far_half;
+    r.far_visited = top->resp_far_visited;
+    r.role_edge = top->resp_role_edge;
+    r.role_boundary = top->resp_role_boundary;
+    return r;
+  }
+
+  void expect_response(const Response& r, int l, int t, bool check_busy, const char* where) {
+    int u = model.index(l, t);
+    int expect = model.word(u);
+    int mask = check_busy ? 0xffffff : 0xffffff & ~(1 << 22);
+    CHECK(r.valid, "%s: no response for layer %d tile %d", where, l, t);
+    CHECK((r.word & mask) == (expect & mask),
+          "%s: layer %d tile %d word %06x expected %06x", where, l, t, r.word, expect);
+    int edge = 0, boundary = 0, far_half = 0, far_visited = 0;
+    for (int p = 0; p < 6; ++p) {
+      int role = model.role(l, t, p);
+      if (role != kOff) edge |= 1 << p;
+      if (role == kBoundary) {
+        boundary |= 1 << p;
+        if (model.v[u].bhalf) far_half |= 1 << p;
+      }
+      int fi, fp;
+      if (model.far_end(l, t, p, fi, fp)) {
+        if (model.v[fi].half >> fp & 1) far_half |= 1 << p;
+        if (model.v[fi].busy) far_visited |= 1 << p;
+      }
+    }
+    CHECK(r.role_edge == edge, "%s: layer %d tile %d role_edge %02x expected %02x", where, l, t,
+          r.role_edge, edge);
+    CHECK(r.role_boundary == boundary, "%s: layer %d tile %d role_boundary %02x expected %02x",
+          where, l, t, r.role_boundary, boundary);
+    CHECK(r.far_half == far_half, "%s: layer %d tile %d far_half %02x expected %02x", where, l, t,
+          r.far_half, far_half);
+    if (check_busy)
+      CHECK(r.far_visited == far_visited, "%s: layer %d tile %d far_visited %02x expected %02x",
+            where, l, t, r.far_visited, far_visited);
+  }
+
+  // odd_check: 0 expects cpl_odd low (between growth phases), 1 expects the
+  // model's odd flag (quiet after MERGE or ODD), 2 skips it (after GROW the
+  // odd roots are busy, and the flag is defined for a quiet tile only)
+  void check_all(bool check_busy, const char* where, int odd_check = 1) {
+    for (int l = 0; l < model.layers; ++l)
+      for (int t = 0; t < kTiles; ++t) expect_response(access(kRead, l, t), l, t, check_busy, where);
+    bool odd = false;
+    for (int t = 0; t < kTiles; ++t) odd = odd || get_bits(top->cpl_odd, t, 1);
+    bool expect_odd = false;
+    for (const Vertex& x : model.v) expect_odd = expect_odd || x.parity;
+    if (odd_check == 0) expect_odd = false;
+    if (odd_check != 2)
+      CHECK(odd == expect_odd, "%s: cpl_odd %d expected %d", where, odd, expect_odd);
+  }
+
+  void check_min(int mode, const char* where) {
+    top->min_mode = mode;
+    tick();
+    tick();
+    for (int t = 0; t < kTiles; ++t) {
+      int expect = -1;
+      int limit = mode ? model.layers : model.commit;
+      for (int l = limit - 1; l >= 0; --l) {
+        const Vertex& x = model.v[model.index(l, t)];
+        if ((mode ? x.bhalf : x.defect) && !x.busy) expect = l;
+      }
+      bool valid = get_bits(top->min_valid, t, 1);
+      int layer = static_cast<int>(get_bits(top->min_layer, t * 6, 6));
+      CHECK(valid == (expect >= 0), "%s: tile %d min_valid %d expected %d", where, t, valid,
+            expect >= 0);
+      if (valid && expect >= 0)
+        CHECK(layer == expect, "%s: tile %d min_layer %d expected %d", where, t, layer, expect);
+    }
+  }
+
+  // Full growth against the model, then the peeling accesses
+  int decode(std::mt19937& rng, bool verbose, bool peel = true) {
+    check_all(true, "load", 0);
+    int steps = 0;
+    run_phase(kMerge);
+    model.merge();
+    check_all(true, "merge");
+    while (model.any_odd() && steps < 40) {
+      run_phase(kOdd);
+      model.odd();
+      check_all(true, "odd");
+      run_phase(kGrow);
+      model.grow();
+      check_all(false, "grow", 2);
+      ++steps;
+      run_phase(kMerge);
+      model.merge();
+      check_all(true, "merge");
+      if (failures) break;
+    }
+    if (verbose) std::printf("  growth steps %d\n", steps);
+    if (!peel) return steps;
+
+    command(kPeel);
+    for (Vertex& x : model.v) x.busy = false;
+    check_min(0, "peel defect");
+    check_min(1, "peel boundary");
+    std::uniform_int_distribution<int> pick_layer(0, model.layers - 1);
+    std::uniform_int_distribution<int> pick_tile(0, kTiles - 1);
+    for (int k = 0; k < 3 * kTiles; ++k) {
+      int l = pick_layer(rng), t = pick_tile(rng);
+      int op = (k % 3 == 0) ? kMark : (k % 3 == 1 ? kReadMark : kRead);
+      Response r = access(op, l, t);
+      if (op != kMark) expect_response(r, l, t, true, "peel access");
+      else CHECK(!r.valid, "MARK answered");
+      if (op != kRead) model.v[model.index(l, t)].busy = true;
+    }
+    check_min(0, "peel defect after marks");
+    check_min(1, "peel boundary after marks");
+    check_all(true, "peel", 0);
+    return steps;
+  }
+};
+
+struct Scenario {
+  int distance, layers, commit;
+  bool final_window, time_edges;
+  std::vector<int> defects, erasures;
+};
+
+Scenario random_scenario(std::mt19937& rng, Geometry& geo) {
+  Scenario s;
+  int max_d = 3;
+  for (int d = 3; d <= 17; d += 2)
+    if (d + 1 <= kRows && (d - 3) / 2 + 1 <= kSlots) max_d = d;
+  std::uniform_int_distribution<int> pick_d(0, (max_d - 3) / 2);
+  s.distance = 3 + 2 * pick_d(rng);
+  s.layers = std::uniform_int_distribution<int>(1, kLayers)(rng);
+  s.commit = std::uniform_int_distribution<int>(0, s.layers)(rng);
+  s.final_window = rng() & 1;
+  s.time_edges = (rng() % 4) != 0;
+  geo.build(s.distance);
+  std::uniform_real_distribution<double> coin(0.0, 1.0);
+  double p_defect = 0.05 + 0.25 * coin(rng);
+  double p_erasure = (rng() & 1) ? 0.15 * coin(rng) : 0.0;
+  s.defects.assign(s.layers * kTiles, 0);
+  s.erasures.assign(s.layers * kTiles, 0);
+  int data_cols = 2 * kSlots + 1;
+  for (int l = 0; l < s.layers; ++l) {
+    std::vector<int> image((kRows - 1) * data_cols, 0);
+    for (int a = 0; a < s.distance; ++a)
+      for (int b = 0; b < s.distance; ++b) image[a * data_cols + b] = coin(rng) < p_erasure;
+    for (int t = 0; t < kTiles; ++t) {
+      int r = t / kSlots, m = t % kSlots, j = 2 * m + 1 + (r % 2 == 0 ? 1 : 0);
+      s.defects[l * kTiles + t] = geo.in_code[t] && coin(rng) < p_defect;
+      for (int p = 0; p < kLinks; ++p) {
+        int a = r - 1 + p / 2, b = j - 1 + p % 2;
+        if (a >= 0 && a < kRows - 1 && b >= 0 && b < data_cols && image[a * data_cols + b])
+          s.erasures[l * kTiles + t] |= 1 << p;
+      }
+    }
+  }
+  return s;
+}
+
+void expect_word(Bench& bench, int l, int t, int root, int half, int defect, int parity, int bhalf,
+                 const char* name) {
+  Bench::Response r = bench.access(kRead, l, t);
+  int expect = root | half << 13 | defect << 19 | parity << 20 | bhalf << 23;
+  CHECK(r.valid && (r.word & ~(1 << 22) & ~(1 << 21)) == expect,
+        "%s: layer %d tile %d word %06x expected %06x", name, l, t, r.word, expect);
+}
+
+// Hand-worked cases on the distance-3 code (tiles 0, 2, 4, 6 of a two-slot grid)
+void directed() {
+  if (kSlots != 2 || kRows < 4) return;
+  std::mt19937 rng(1);
+  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
+
+  {
+    // Two defects on tiles 2 and 4 meet after one step; root 3 takes the token from 5
+    Bench bench(101);
+    bench.configure(3, 1, 1, true, false);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[2] = defects[4] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps == 1, "pair: %d growth steps, expected 1", steps);
+    expect_word(bench, 0, 0, 1, 0x00, 0, 0, 0, "pair");
+    expect_word(bench, 0, 2, 3, 0x0f, 1, 0, 0, "pair");
+    expect_word(bench, 0, 4, 3, 0x0f, 1, 0, 0, "pair");
+    expect_word(bench, 0, 6, 7, 0x00, 0, 0, 0, "pair");
+    Bench::Response r = bench.access(kRead, 0, 2);
+    CHECK(r.far_half == 0x08 && r.role_edge == 0x0f && r.role_boundary == 0x05,
+          "pair: tile 2 far_half %02x role_edge %02x role_boundary %02x", r.far_half,
+          r.role_edge, r.role_boundary);
+    std::printf("directed pair: %s\n", failures ? "FAIL" : "ok");
+  }
+  {
+    // Lone defect on tile 0 reaches the boundary in two steps
+    int before = failures;
+    Bench bench(102);
+    bench.configure(3, 1, 1, true, false);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[0] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps == 2, "lone: %d growth steps, expected 2", steps);
+    expect_word(bench, 0, 0, 0, 0x0c, 1, 0, 1, "lone");
+    expect_word(bench, 0, 2, 0, 0x02, 0, 0, 0, "lone");
+    expect_word(bench, 0, 4, 5, 0x00, 0, 0, 0, "lone");
+    std::printf("directed lone: %s\n", failures != before ? "FAIL" : "ok");
+  }
+  if (kLayers >= 2) {
+    // Time pair on tile 2, closed window
+    int before = failures;
+    Bench bench(103);
+    bench.configure(3, 2, 1, true, true);
+    std::vector<int> defects = blank(2), erasures = blank(2);
+    defects[2] = defects[kTiles + 2] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps == 1, "time pair: %d growth steps, expected 1", steps);
+    expect_word(bench, 0, 2, 3, 0x1f, 1, 0, 0, "time pair");
+    expect_word(bench, 1, 2, 3, 0x2f, 1, 0, 0, "time pair");
+    std::printf("directed time pair: %s\n", failures != before ? "FAIL" : "ok");
+  }
+  if (kLayers >= 2) {
+    // Same pair in an open window: the top layer also grows its up half
+    int before = failures;
+    Bench bench(104);
+    bench.configure(3, 2, 1, false, true);
+    std::vector<int> defects = blank(2), erasures = blank(2);
+    defects[2] = defects[kTiles + 2] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps == 1, "open pair: %d growth steps, expected 1", steps);
+    expect_word(bench, 0, 2, 3, 0x1f, 1, 0, 0, "open pair");
+    expect_word(bench, 1, 2, 3, 0x3f, 1, 0, 0, "open pair");
+    std::printf("directed open pair: %s\n", failures != before ? "FAIL" : "ok");
+  }
+  if (kLayers >= 2) {
+    // Counterexample of the message model for a GROW receiver that always
+    // turns busy: vertex (0, 2) grows first and pushes GROW over its full time
+    // edge to (1, 2), which is odd and must still grow itself.
+    int before = failures;
+    Bench bench(105);
+    bench.configure(3, 2, 2, true, true);
+    std::vector<int> defects = blank(2), erasures = blank(2);
+    defects[2] = defects[kTiles + 2] = defects[kTiles + 4] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps >= 2, "odd time chain: %d growth steps, expected at least 2", steps);
+    std::printf("directed odd time chain: %s\n", failures != before ? "FAIL" : "ok");
+  }
+  {
+    // A toggle that lands on a vertex without its root role (ID 5, root 3)
+    // turns into a token for root 3. Without the one-cycle activity hold the
+    // tile goes quiet for a cycle before that token appears (pipeline model),
+    // when the toggle is written in a scan cycle, so both cycle parities run.
+   for (int delay = 0; delay < 2; ++delay) {
+    int before = failures;
+    Bench bench(107 + delay);
+    bench.configure(3, 1, 1, true, false);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[2] = defects[4] = 1;
+    bench.load(defects, erasures);
+    bench.decode(rng, false, false);
+    bench.run_phase(kMerge, 5, delay);
+    expect_word(bench, 0, 2, 3, 0x0f, 1, 1, 0, "stray toggle");
+    expect_word(bench, 0, 4, 3, 0x0f, 1, 0, 0, "stray toggle");
+    bool odd = false;
+    for (int t = 0; t < kTiles; ++t) odd = odd || get_bits(bench.top->cpl_odd, t, 1);
+    CHECK(odd, "stray toggle: cpl_odd low with an odd root");
+    std::printf("directed stray toggle, delay %d: %s\n", delay, failures != before ? "FAIL" : "ok");
+   }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  int seeds = 20;
+  int first_seed = 1;
+  bool speed = false;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "--seeds=", 8)) seeds = std::atoi(argv[i] + 8);
+    if (!std::strncmp(argv[i], "--first-seed=", 13)) first_seed = std::atoi(argv[i] + 13);
+    if (!std::strcmp(argv[i], "--speed")) speed = true;
+  }
+  std::printf("tile grid %dx%d, %d layers, %d link slices\n", kRows, kSlots, kLayers, TB_SLICES);
+
+  if (!speed) directed();
+
+  uint64_t cycles = 0;
+  for (int seed = first_seed; seed < first_seed + seeds && failures == 0; ++seed) {
+    std::mt19937 rng(seed);
+    Bench bench(seed);
+    Scenario s = random_scenario(rng, bench.model.geo);
+    bench.configure(s.distance, s.layers, s.commit, s.final_window, s.time_edges);
+    bench.load(s.defects, s.erasures);
+    int steps = bench.decode(rng, false);
+    cycles += bench.cycle;
+    std::printf("seed %d: d=%d layers=%d commit=%d final=%d time=%d steps=%d cycles=%llu %s\n",
+                seed, s.distance, s.layers, s.commit, s.final_window, s.time_edges, steps,
+                static_cast<unsigned long long>(bench.cycle), failures ? "FAIL" : "ok");
+  }
+  std::printf("total cycles %llu\n", static_cast<unsigned long long>(cycles));
+  std::printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
+  return failures ? 1 : 0;
+}
