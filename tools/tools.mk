@@ -18,3 +18,116 @@ elab-%:
 	$(GATESYN) lint --top $(LINT_TOP_$*) --rules chip --no-latches --blackbox kuf_clock_gate \
 	  -I rtl/include -f rtl/$*.f > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
+
+# Synthesis at the slow corner against syn/kuf.sdc
+#
+# synth-tile   one interior tile (ROW 3, SLOT 4) with 34 layers
+# synth-array  the tile array at ARRAY_ROWS x ARRAY_SLOTS, 3 x 3 unless given;
+#              ARRAY_ROWS=18 ARRAY_SLOTS=8 is the full size (about three minutes)
+# synth        the whole design at full size, with RAM macros
+#
+# Each writes its netlist and reports under build/synth/<build>/ and prints a
+# summary. A missing tool, report or figure fails the target, and so does a
+# clock that the layout estimate misses.
+
+SYNTH_OUT     := $(BUILD)/synth
+SYNTH_SDC     := syn/kuf.sdc
+SYNTH_THREADS ?= 2
+ARRAY_ROWS    ?= 3
+ARRAY_SLOTS   ?= 3
+
+ASAP7_SLOW_LIBS := \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+# The platform's own list for the router, less the clock gates the RTL places
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+ASAP7_MACRO_LIBS := \
+  $(ASAP7_LIB)/fakeram7_64x256.lib \
+  $(ASAP7_LIB)/fakeram7_256x256.lib \
+  $(ASAP7_LIB)/fakeram7_2048x39.lib
+
+# $(1) build name, $(2) top, $(3) file list, $(4) further words for the script
+define synth_run
+	@command -v $(GATESYN) >/dev/null || { echo "synth-$(1): synthesis tool not found"; exit 1; }
+	@for lib in $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS); do \
+	  [ -f $$lib ] || { echo "synth-$(1): library $$lib not found"; exit 1; }; done
+	@rm -rf $(SYNTH_OUT)/$(1)
+	@mkdir -p $(SYNTH_OUT)/$(1)
+	@echo "synth-$(1): $(2) from rtl/$(3), log in $(SYNTH_OUT)/$(1)/synth.log"
+	@$(GATESYN) tools/synth.tcl top=$(2) out=$(SYNTH_OUT)/$(1) files=rtl/$(3) sdc=$(SYNTH_SDC) \
+	  threads=$(SYNTH_THREADS) $(foreach lib,$(ASAP7_SLOW_LIBS),lib=$(lib)) \
+	  $(foreach cell,$(ASAP7_DONT_USE),'dont_use=$(cell)') $(4) \
+	  > $(SYNTH_OUT)/$(1)/synth.log 2>&1 || { tail -n 20 $(SYNTH_OUT)/$(1)/synth.log; exit 1; }
+	@tools/synth_summary.sh $(SYNTH_OUT)/$(1) $(1) $(SYNTH_OUT)/$(1)/$(2).v
+endef
+
+.PHONY: synth synth-tile synth-array
+
+synth-tile:
+	$(call synth_run,tile,kuf_tile,kuf_tile.f,define=KUF_ASAP7_CELLS param=ROW=3 param=SLOT=4)
+
+synth-array:
+	$(call synth_run,array,kuf_tile_array,kuf_tile_array.f,define=KUF_ASAP7_CELLS \
+	  param=ROWS=$(ARRAY_ROWS) param=SLOTS=$(ARRAY_SLOTS))
+
+synth:
+	$(call synth_run,top,kuf_top,kuf_top.f,define=KUF_ASAP7_CELLS define=KUF_ASAP7_MACROS \
+	  $(foreach lib,$(ASAP7_MACRO_LIBS),lib=$(lib)))
+
+# Layout through the stock flow on the router, outside CI
+#
+# pnr-tile   one interior tile with 34 layers
+# pnr-array  the tile array for distance 5 with a window of 10 layers
+#            (ROWS 6, SLOTS 2, LAYERS 10)
+# pnr        both
+#
+# Each checks routing, DRC and setup and hold slack over the slow and fast
+# corners, then proves the routed netlist equal to the RTL.
+#
+# The whole design cannot yet be built at a reduced size: its array shape
+# comes from the shared header, not from top-level parameters.
+
+LAYPNR      ?= laypnr
+PNR_OUT     := $(BUILD)/pnr
+PNR_CORES   ?= 2
+PNR_TARGET  ?= finish
+
+EQCHECK ?= eqcheck
+
+# $(1) build name, $(2) top, $(3) synthesis build holding the netlist,
+# $(4) file list, $(5) parameters and defines of that synthesis for the reference
+define pnr_run
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr-$(1): router not found"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr-$(1): flow scripts not found in $(FLOW_HOME)"; exit 1; }
+	@rm -rf $(PNR_OUT)/$(1)
+	@mkdir -p $(PNR_OUT)/$(1)
+	@echo "pnr-$(1): $(2), log in $(PNR_OUT)/$(1)/flow.log"
+	@$(MAKE) --no-print-directory -C $(PNR_OUT)/$(1) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk WORK_HOME=$(PNR_OUT)/$(1) FLOW_HOME=$(FLOW_HOME) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  KUF_ROOT=$(ROOT) KUF_PNR_TOP=$(2) KUF_PNR_BUILD=$(1) \
+	  KUF_PNR_NETLIST=$(SYNTH_OUT)/$(3)/$(2).v $(PNR_TARGET) \
+	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/$(1)/flow.log; exit 1; }
+	@LAYPNR=$(LAYPNR) tools/pnr_summary.sh $(PNR_OUT)/$(1) $(1) $(2)
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_LIBS="$(ASAP7_SLOW_LIBS)" \
+	  tools/equiv.sh $(PNR_OUT)/$(1)/equiv $(2) \
+	  $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v $(SYNTH_OUT)/$(3)/stages rtl/$(4) $(5)
+endef
+
+.PHONY: pnr pnr-tile pnr-array synth-pnr-array
+
+pnr: pnr-tile pnr-array
+
+pnr-tile: synth-tile
+	$(call pnr_run,tile,kuf_tile,tile,kuf_tile.f,-D KUF_ASAP7_CELLS -G ROW=3 -G SLOT=4)
+
+synth-pnr-array:
+	$(call synth_run,array_d5,kuf_tile_array,kuf_tile_array.f,define=KUF_ASAP7_CELLS \
+	  param=ROWS=6 param=SLOTS=2 param=LAYERS=10)
+
+pnr-array: synth-pnr-array
+	$(call pnr_run,array_d5,kuf_tile_array,array_d5,kuf_tile_array.f,-D KUF_ASAP7_CELLS \
+	  -G ROWS=6 -G SLOTS=2 -G LAYERS=10)

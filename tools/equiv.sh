@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Routed netlist against the RTL: the synthesis tool writes the reference, the
+# equivalence checker proves it, guided by the stages of that synthesis
+#
+# equiv.sh WORK TOP NETLIST STAGES FILELIST [-G name=value | -D name ...]
+# Liberty files come from $EQUIV_LIBS. Only exit 0 of the checker passes.
+set -euo pipefail
+work=$1
+top=$2
+netlist=$3
+stages=$4
+file_list=$5
+shift 5
+root=$(cd "$(dirname "$0")/.." && pwd)
+gatesyn=${GATESYN:-gatesyn}
+eqcheck=${EQCHECK:-eqcheck}
+
+fail() {
+  echo "equiv-$top: $*" >&2
+  exit 1
+}
+command -v "$gatesyn" > /dev/null || fail "synthesis tool not found"
+command -v "$eqcheck" > /dev/null || fail "equivalence checker not found"
+[ -s "$netlist" ] || fail "netlist $netlist missing"
+[ -d "$stages" ] || fail "synthesis stages $stages missing"
+[ -n "${EQUIV_LIBS:-}" ] || fail "EQUIV_LIBS not set"
+
+# The checker refuses links and inputs in its own folder, so inputs go one below
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+lib_flags=()
+lib_list=""
+for lib in $EQUIV_LIBS; do
+  lib_flags+=(--lib "$lib")
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+(cd "$root" && "$gatesyn" ref --top "$top" "${lib_flags[@]}" "$@" -I rtl/include \
+  -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$file_list") > "$work/ref.log" 2>&1 ||
+  fail "reference not written, see $work/ref.log"
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+budget_wall_s: ${EQUIV_WALL_S:-1200}
+JOB
+
+status=0
+(cd "$work" && "$eqcheck" --config job.yaml > check.log 2>&1) || status=$?
+verdict=$(grep -m 1 'Verdict:' "$work/check.log" | sed 's/.*Verdict: //') || true
+echo "equiv-$top: ${verdict:-no verdict}"
+case $status in
+  0) ;;
+  1) fail "not equivalent, see $work/check.log" ;;
+  2) fail "no answer, see $work/check.log" ;;
+  *) fail "checker ended with $status, see $work/check.log" ;;
+esac
