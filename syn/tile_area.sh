@@ -15,7 +15,7 @@ done
 cp -n "$libsrc"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib "$out/lib/"
 TMPDIR=/tmp yosys -q -l "$out/yosys.log" -c "$root/syn/tile_area.tcl" -- "$root" "$out/lib" "$out" > /dev/null
 cells=$(awk '/ cells$/ { n = $1 } END { print n }' "$out/tile_stat.txt")
-scope=$(awk '/\$scopeinfo/ { n = $1 } END { print n + 0 }' "$out/tile_stat.txt")
+scope=$(awk '$3 == "$scopeinfo" { n = $1 } END { print n + 0 }' "$out/tile_stat.txt")
 [ -n "$cells" ] || { echo "tile-area: no cell count in the statistics" >&2; exit 1; }
 logic=$((cells - scope - store_bits))
 echo "tile-area: $cells mapped cells, $scope scope markers, $store_bits store flops excluded, $logic tile logic cells (limit $limit)"
