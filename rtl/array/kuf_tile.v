@@ -59,6 +59,12 @@ module kuf_tile #(
   localparam LINKS = `KUF_LINKS;
   localparam PORTS = `KUF_PORTS;
 
+  // Layer read geometry
+  localparam LANE_W = 2;
+  localparam LANES = 1 << LANE_W;
+  localparam GROUPS = (LAYERS + LANES - 1) / LANES;
+  localparam READ_W = WORD_W + 4;
+
   // Tile position
   localparam TILES = ROWS * SLOTS;
   localparam TILE = ROW * SLOTS + SLOT;
@@ -239,17 +245,22 @@ module kuf_tile #(
   wire [LAYERS*WORD_W-1:0] store_flat;
   wire [       LAYERS-1:0] parity_col;
   wire [       LAYERS-1:0] defect_col;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       LAYERS-1:0] up_half_col;
   wire [       LAYERS-1:0] down_half_col;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [       LAYERS-1:0] bhalf_col;
   wire [       LAYERS-1:0] layer_write;
   wire [       LAYERS-1:0] r1_select;
-  wire [LAYERS*WORD_W-1:0] select_flat;
+  wire [       GROUPS-1:0] group_select;
 
   reg  [       WORD_W-1:0] write_word;
   reg                      s1_write;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      assign group_select[group] = r1_layer_reg[LAYER_W-1:LANE_W] == group;
+    end
+  endgenerate
 
   genvar layer;
   generate
@@ -276,9 +287,9 @@ module kuf_tile #(
       assign up_half_col[layer] = low_reg[`KUF_W_HALF_LSB+`KUF_PORT_UP];
       assign down_half_col[layer] = low_reg[`KUF_W_HALF_LSB+`KUF_PORT_DOWN];
       assign bhalf_col[layer] = bhalf_reg;
-      assign r1_select[layer] = r1_layer_reg == layer;
-      assign select_flat[layer*WORD_W+:WORD_W] = store_flat[layer*WORD_W+:WORD_W] &
-          {WORD_W{r1_select[layer]}};
+      localparam integer LANE = layer % LANES;
+
+      assign r1_select[layer] = group_select[layer/LANES] && (r1_layer_reg[LANE_W-1:0] == LANE[LANE_W-1:0]);
       assign layer_write[layer] = s1_write && r1_select[layer];
     end
   endgenerate
@@ -410,14 +421,32 @@ module kuf_tile #(
   end
 
   // Stage 1: read, update and write back one layer
-  reg     [WORD_W-1:0] word;
-  integer              column;
+  //
+  // We read in two steps, a one-hot pick among groups of four layers and
+  // then a 4:1 pick on the low layer bits, because that maps to fewer cells
+  // than one pick over every layer. The far ends of the time edges ride
+  // along as four extra bits taken from the layers above and below.
+  wire    [      LAYERS+1:0] busy_pad = {1'b0, busy_reg, 1'b0};
+  wire    [      LAYERS+1:0] up_half_pad = {1'b0, up_half_col, 1'b0};
+  wire    [      LAYERS+1:0] down_half_pad = {1'b0, down_half_col, 1'b0};
+  reg     [LANES*READ_W-1:0] read_lanes;
+  reg     [      READ_W-1:0] read_word;
+  reg     [      WORD_W-1:0] word;
+  integer                    column;
 
   always @* begin
-    word = {WORD_W{1'b0}};
+    read_lanes = {(LANES * READ_W) {1'b0}};
     for (column = 0; column < LAYERS; column = column + 1) begin
-      word = word | select_flat[column*WORD_W+:WORD_W];
+      read_lanes[(column%LANES)*READ_W+:READ_W] = read_lanes[(column%LANES)*READ_W+:READ_W] | ({
+        busy_pad[column],
+        busy_pad[column+2],
+        up_half_pad[column],
+        down_half_pad[column+2],
+        store_flat[column*WORD_W+:WORD_W]
+      } & {READ_W{group_select[column/LANES]}});
     end
+    read_word = read_lanes[r1_layer_reg[LANE_W-1:0]*READ_W+:READ_W];
+    word = read_word[WORD_W-1:0];
   end
   wire [       ID_W-1:0] word_root = word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
   wire [      PORTS-1:0] word_half = word[`KUF_W_HALF_MSB:`KUF_W_HALF_LSB];
@@ -432,7 +461,7 @@ module kuf_tile #(
 
   // Time roles of the addressed layer
   wire                   time_on = cfg_time_edges && in_code;
-  wire                   top_layer = {1'b0, r1_layer_reg} == {1'b0, cfg_layers} - 1'b1;
+  wire                   top_layer = {1'b0, r1_layer_reg} + 1'b1 == {1'b0, cfg_layers};
   wire                   up_edge = time_on && !(top_layer && cfg_final);
   wire                   up_boundary = time_on && top_layer && !cfg_final;
   wire                   down_edge = time_on && (r1_layer_reg != {LAYER_W{1'b0}});
@@ -441,12 +470,10 @@ module kuf_tile #(
   wire [      PORTS-1:0] role_neighbour = {down_edge, up_edge && !up_boundary, spatial_neighbour};
 
   // Far ends of the time edges
-  wire [     LAYERS-2:0] below_top = r1_select[LAYERS-2:0];
-  wire [     LAYERS-2:0] above_bottom = r1_select[LAYERS-1:1];
-  wire                   far_up_half = |(down_half_col[LAYERS-1:1] & below_top);
-  wire                   far_down_half = |(up_half_col[LAYERS-2:0] & above_bottom);
-  wire                   far_up_busy = |(busy_reg[LAYERS-1:1] & below_top);
-  wire                   far_down_busy = |(busy_reg[LAYERS-2:0] & above_bottom);
+  wire                   far_down_busy = read_word[WORD_W+3];
+  wire                   far_up_busy = read_word[WORD_W+2];
+  wire                   far_down_half = read_word[WORD_W+1];
+  wire                   far_up_half = read_word[WORD_W];
 
   reg  [       ID_W-1:0] root_next;
   reg  [      PORTS-1:0] half_next;
@@ -588,14 +615,13 @@ module kuf_tile #(
   wire odd_command = cmd_valid && (cmd_code == `KUF_CMD_ODD);
   wire peel_command = cmd_valid && (cmd_code == `KUF_CMD_PEEL);
 
+  wire column_keep = !odd_command && !peel_command;
+
+  // A layer write never meets an ODD or PEEL command, since those arrive with
+  // stage 1 empty (the tile checker asserts it), so neither takes priority.
   always @(posedge clk) begin
-    if (peel_command) begin
-      busy_reg <= {LAYERS{1'b0}};
-    end else if (odd_command) begin
-      busy_reg <= parity_col;
-    end else begin
-      busy_reg <= (busy_reg & ~layer_write) | (layer_write & {LAYERS{write_word[`KUF_W_BUSY]}});
-    end
+    busy_reg <= (layer_write & {LAYERS{write_word[`KUF_W_BUSY]}}) | (~layer_write &
+        ((parity_col & {LAYERS{odd_command}}) | (busy_reg & {LAYERS{column_keep}})));
   end
 
   // Phase
