@@ -2,142 +2,394 @@ Keelung-UF specification
 ========================
 
 Keelung-UF decodes rotated surface-code syndromes with a distributed
-union-find decoder on an array of 18 x 8 vertex tiles. The rules below fix
-every tie-break, so the reference model and the RTL agree bit for bit.
+union-find decoder on an array of 18 x 8 vertex tiles. One array holds one
+decoding graph at a time. A window of syndrome rounds is loaded, clusters are
+grown and merged until every cluster is even or touches a boundary, a single
+peeling engine turns the grown clusters into corrections, and the older half
+of the window is committed to the stream's Pauli frame.
+
+The rules below fix every tie-break, so the reference model and the RTL agree
+bit for bit. What the ports and registers show is in the interface document.
+Names in capitals (``KUF_*``) are the shared definitions in
+``rtl/include/kuf_defs.vh``.
 
 Geometry
 --------
 
 Plaquette ``(i, j)``, ``0 <= i, j <= d``, of a distance-``d`` code is an X
-stabilizer when ``i + j`` is even and ``1 <= j <= d - 1``. Its data qubits are
+stabilizer when ``i + j`` is even and ``1 <= j <= d - 1``, and a Z stabilizer
+when ``i + j`` is odd and ``1 <= i <= d - 1``. Its data qubits are
 ``(i-1, j-1)``, ``(i-1, j)``, ``(i, j-1)`` and ``(i, j)`` where they exist
-(``0 <= a, b < d``). Tile ``t = 8r + m`` holds plaquette
-``(r, 2m + 1 + (r even ? 1 : 0))``, so a code uses rows ``0..d`` and slots
-``0..(d-3)/2``. Port roles and edge order are given in the unit interfaces
-page, section "Conventions fixed here".
+(``0 <= a, b < d``). Data qubit ``(r, c)`` has the physical index
+``r * d + c``. The distance is odd, 3 to 17.
 
-The Z graph is placed on the same tiles by ``(i, j) -> (d - j, i)``. Data
-qubit ``(r, c)`` of the code is array data position ``(r, c)`` in the X basis
-and ``(d - 1 - c, r)`` in the Z basis. Corrections are mapped back the same
-way, so masks and frames are always in physical order ``r * d + c``.
+Tile ``t = 8r + m`` sits at row ``r`` and slot ``m`` and holds plaquette
+``(r, 2m + 1 + (r even ? 1 : 0))``. A code of distance ``d`` uses rows
+``0..d`` and slots ``0..(d-3)/2``, which are exactly its ``(d*d - 1)/2`` X
+stabilizers. The other tiles idle. As an example, the X stabilizers of a
+distance-3 code sit in tiles 0, 8, 16 and 24 at plaquettes (0, 2), (1, 1),
+(2, 2) and (3, 1).
+
+Each tile has six ports. The spatial ports name the data qubit shared with a
+diagonal neighbour: port 0 (NW) is data qubit ``(i-1, j-1)``, port 1 (NE)
+``(i-1, j)``, port 2 (SW) ``(i, j-1)`` and port 3 (SE) ``(i, j)``, in array
+data coordinates, and port ``p`` of a tile meets port ``3 - p`` of its
+neighbour. Port 4 is the up time edge (to the next newer layer) and port 5
+the down time edge.
+
+Every port has one of three roles for a given distance, the same in both
+bases:
+
+.. csv-table::
+   :header: Port, Neighbour, Boundary, Off
+
+   "0..3", "data qubit in the code and the diagonal plaquette is an X stabilizer of the code", "data qubit in the code and the diagonal plaquette is not", "data qubit outside the code"
+   "4 (up)", "phenomenological mode, below the newest loaded layer", "phenomenological mode, newest layer of a non-final window", "code-capacity mode, or newest layer of a final window"
+   "5 (down)", "phenomenological mode, layer 1 and above", never, "code-capacity mode, or layer 0"
+
+For example tile 0 of a distance-3 code has NW and NE off, SW a neighbour
+port (to tile 8) and SE a boundary port, because data qubit (0, 2) belongs to
+no other X stabilizer. The X graph has its boundaries on the left and right
+columns of the code.
+
+The Z graph is placed on the same tiles by the rotation
+``(i, j) -> (d - j, i)``, which maps every Z stabilizer onto an X-stabilizer
+position of the same code. Physical data qubit ``(r, c)`` is array data
+position ``(r, c)`` in the X basis and ``(d - 1 - c, r)`` in the Z basis, so
+array position ``(a, b)`` of the Z graph is physical qubit
+``(b, d - 1 - a)``. Array tile ``(r, m)`` holds the Z stabilizer at physical
+plaquette ``(j, d - r)`` with ``j = 2m + 1 + (r even ? 1 : 0)``. At distance
+3 tiles 0, 8, 16 and 24 then hold the Z stabilizers (2, 3), (1, 2), (2, 1)
+and (1, 0). Corrections are mapped back the same way, so masks and frames are
+always in physical order ``r * d + c``.
 
 Decoding the X graph finds Z errors and updates the Z frame. Decoding the Z
-graph updates the X frame. The X-basis observable is the parity of the Z
-frame over column 0 (qubits ``(r, 0)``). The Z-basis observable is the parity
-of the X frame over row 0 (qubits ``(0, c)``).
+graph finds X errors and updates the X frame.
+
+Logical observables
+-------------------
+
+.. csv-table::
+   :header: Observable, Frame, Support
+
+   X basis, Z frame, "column 0, qubits ``(r, 0)`` for ``r = 0..d-1``"
+   Z basis, X frame, "row 0, qubits ``(0, c)`` for ``c = 0..d-1``"
+
+The observable of a basis is the parity of its frame over the support. The
+flip of a committed round is the parity of that round's correction mask over
+the same support.
+
+Vertices and the vertex-layer word
+----------------------------------
+
+A window of ``L`` layers (``1 <= L <= 34``) holds one vertex per tile and
+layer. Layer 0 is the oldest round of the window. Vertex IDs are layer-major,
+``ID = 1 + 144 * layer + t``, and ID 0 is the boundary, a single virtual
+vertex that stands for both code boundaries and the open time boundary. IDs
+fit in ``KUF_ID_W`` (13) bits.
+
+Every vertex-layer is one 24-bit word:
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+
+   12:0, root, "root ID of the vertex's cluster, only ever decreases during a decode"
+   18:13, half, "own half of each edge, port ``p`` at bit ``13 + p``"
+   19, defect, "detection event, toggled only by the peeling engine's own list"
+   20, parity, "at a root the cluster parity, elsewhere the odd flag of the cluster"
+   21, erasure, "the vertex has at least one erased spatial edge in this layer"
+   22, busy, "work pending in the current phase, the visited mark in PEEL"
+   23, bhalf, "far half of every boundary edge of the vertex"
+
+An edge is fully grown when both its halves are set. The far half of a
+neighbour edge is the neighbour's own half of the facing port, the far half
+of a time edge is the adjacent layer's own half of the opposite time port,
+and the far half of a boundary edge is ``bhalf``. All boundary edges of one
+vertex share ``bhalf``.
+
+Edges of a vertex are examined in the fixed edge order, which is increasing
+neighbour ID and then increasing port index: the boundary ports in port
+index order (the up port last among them), then the down port, then the
+neighbour ports 0, 1, 2 and 3, then the up port. Off ports have no edge.
 
 Decode
 ------
 
-A window of ``L`` layers is a 3D graph: layer ``l`` holds one vertex per
-stabilizer with the detection events of round ``first + l``. Spatial edges
-are data qubits, time edges join layer ``l`` and ``l + 1`` of one tile
-(phenomenological mode only). The newest layer of a non-final window has an
-up edge to the boundary. Layer 0 has no down edge.
+Layer ``l`` of a window holds the detection events of round ``first + l``.
+Time edges join layer ``l`` and ``l + 1`` of one tile in phenomenological
+mode only. In code-capacity mode there are no time edges and every layer is
+an independent 2D graph. The newest layer of a non-final window has its up
+edge to the boundary. Layer 0 has no down edge, because its events were
+already corrected by the previous commit.
 
-LOAD sets ``root = own ID``, ``parity = defect``, ``erasure``, ``busy =
-erasure`` and, for each erased spatial edge, the vertex's own half (for a
-boundary edge also the boundary-half bit). Time edges are never erased.
+A decode is a fixed sequence of phases: LOAD, then MERGE, ODD and GROW
+repeated until growth ends, then PEEL. Each phase is defined below as one
+order-independent step, and the RTL may reach the result in any order of
+messages.
 
-Growth is a sequence of synchronous steps. MERGE computes connected
-components over fully grown edges (an edge to the boundary is fully grown
-when the vertex's own half and its boundary-half bit are set) and sets every
-vertex's root to the minimum ID in its component, 0 if the component touches
-the boundary. A cluster's parity is the XOR of its defects. If no cluster
-with a non-zero root has odd parity, growth ends. Otherwise every vertex of
-an odd cluster grows each existing edge with the state at the start of the
-step: for edge ``(u, v)``, ``h_v' = h_v | odd_u & h_u | odd_v``, and for the
-boundary edges ``e`` of ``v``, ``h_e' = h_e | odd_v`` and
-``bhalf' = bhalf | OR_e (odd_v & h_e)``. The growth-step count is the number
-of such steps.
+LOAD
+~~~~
+
+For every vertex, LOAD sets ``root`` to the vertex's own ID, ``parity`` and
+``defect`` to the detection event, ``erasure`` when any of its spatial edges
+is erased, ``busy = erasure``, the own half of every erased spatial edge,
+and ``bhalf`` when an erased edge is a boundary edge. Every other bit is
+cleared. An erased neighbour edge is set from both ends, so it is fully grown
+after LOAD. Time edges are never erased. The erasure flags of layer ``l``
+come from round ``first + l``. In the Z basis they are rotated like the data
+qubits.
+
+MERGE
+~~~~~
+
+After MERGE every vertex's root is the smallest ID of its connected
+component over fully grown edges, and 0 when the component holds a fully
+grown boundary edge (an edge to the boundary is fully grown when the
+vertex's own half and its ``bhalf`` are set). The parity bit of every root
+with a non-zero ID is the XOR of the defects of its cluster, every other
+parity bit is 0, and every busy bit is 0.
+
+The tiles reach this by local minimum propagation. A vertex that adopts a
+smaller root while holding parity 1 keeps the bit as a pending token. Tokens
+are reported with the vertex's current root, the window manager toggles the
+parity of that root through the access bus, and a toggle that lands on a
+vertex that has lost its root role in the meantime becomes a pending token
+again. Tokens for root 0 are dropped. Roots only decrease, so every token
+chain ends.
+
+ODD
+~~~
+
+A cluster is odd when its root ID is not 0 and its parity is 1. After ODD
+the parity bit of every vertex of an odd cluster is 1 (the odd flag), every
+other parity bit is 0 and every busy bit is 0. When no cluster is odd,
+growth ends and the decode moves to PEEL.
+
+GROW
+~~~~
+
+Every vertex of an odd cluster grows each existing edge by one half, using
+the state at the start of the step. With ``odd_v`` the odd flag of vertex
+``v``:
+
+* for a neighbour or time edge ``(u, v)``,
+  ``h_v' = h_v | (odd_u & h_u) | odd_v``,
+* for every boundary edge ``e`` of ``v``, ``h_e' = h_e | odd_v``,
+* and ``bhalf_v' = bhalf_v | OR over e of (odd_v & h_e)``.
+
+After GROW the parity bit is 1 only at the roots of odd clusters, and busy is
+set at both ends of every edge that changed (at the vertex itself for a
+boundary edge). The growth-step count of a window is the number of GROW
+phases.
+
+For example two defects three qubits apart in one row of a 2D layer each
+grow one half in the first step, the facing halves meet in the second, and
+MERGE then joins them into one even cluster after two growth steps.
+
+Completion
+----------
+
+A phase ends when the completion tree has reported no activity for
+``KUF_CPL_DEPTH`` consecutive cycles. The quiet count starts
+``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH + KUF_CPL_DEPTH`` cycles after the
+command was issued, so quiet left over from the previous phase is never
+counted. Activity covers every tile (work list, scans, pipeline, link ports,
+pending token reports), every token-tree node, and every parity toggle that
+has been issued but has not yet passed the target tile's pipeline. The
+retiming slices of the tile links only add latency and never change a
+result.
 
 Peeling
 -------
 
-Peeling walks the grown state. Repeat: take the unvisited vertex with a
-defect in the commit region (layer below the commit count) that has the
-smallest (layer, tile); stop when none is left. Read its root. If the root is
-a vertex, the BFS list starts with it (marked visited). If the root is the
-boundary, the list starts with the virtual boundary vertex, whose children
-are every unvisited vertex with a fully grown boundary edge in increasing ID,
-each with the first such edge in port order as its parent edge. Then each
-listed vertex in turn examines its fully grown edges in the fixed edge order
-and appends every unvisited neighbour, marking it visited, with that edge as
-its parent edge. The reverse pass walks the list from the end to the second
-entry: every vertex whose defect is set emits its parent edge and toggles
-the defect of its parent. Defects are toggled in the list only.
+Peeling walks the grown state cluster by cluster. The commit region is the
+layers below the window's commit count ``C``.
+
+1. Take the unvisited vertex with a defect in the commit region that has the
+   smallest ID. Stop when there is none.
+2. Read its root. If the root is a vertex, the BFS list starts with that
+   vertex, marked visited. If the root is the boundary, the list starts with
+   the virtual boundary vertex, whose children are every unvisited vertex
+   with a fully grown boundary edge, in increasing ID, each with the first
+   such edge in port order as its parent edge.
+3. Each listed vertex in turn examines its fully grown edges in the fixed
+   edge order and appends every unvisited neighbour, marking it visited, with
+   that edge as the neighbour's parent edge.
+4. The reverse pass walks the list from the end to the second entry. Every
+   vertex whose defect is set emits its parent edge and toggles the defect of
+   its parent. Defects are toggled in the list only, never in the array.
+
+Because the boundary is one vertex, every vertex that reaches the boundary
+belongs to one cluster, and it is peeled in one pass. Clusters with no defect
+in the commit region are never peeled. An edge is emitted as (layer, tile,
+port) as seen from the child vertex. One peeled cluster counts once in the
+cluster counter.
 
 Commit
 ------
 
-An edge is kept when its lower endpoint (the lower layer, or either end of a
-spatial edge) is in the commit region. A spatial edge in layer ``l`` flips
-its data qubit in the mask of round ``first + l``. A time edge from the last
-commit layer to the first buffer layer toggles the detection event of that
-buffer round in the buffer. Other time edges and all edges wholly in the
-buffer region, including the open time boundary, are discarded.
+An edge is kept when its lower endpoint is in the commit region. For a
+spatial edge in layer ``l`` that is either end, for a time edge between
+layers ``l`` and ``l + 1`` it is layer ``l``.
 
-Per committed round and basis, in round order: the frame is XORed with the
-mask, the flip is the parity of the mask over the observable's support and
-the observable is the parity of the updated frame. The first commit of each
-run (a window whose first round is the first round of a run) starts the
-stream's frames and observables from zero. The previous run's values stay
-readable until then.
+* A kept spatial edge in layer ``l`` flips its data qubit in the mask of
+  round ``first + l``, mapped to physical order through the basis rotation.
+* A kept time edge from layer ``C - 1`` to layer ``C`` toggles the detection
+  event of round ``first + C`` in the syndrome buffer, for the basis of the
+  window. The next window of that stream and basis loads the toggled event.
+* Every other edge is discarded, which covers time edges inside the commit
+  region, all edges in the buffer region and the open time boundary.
+
+For every committed round and basis, in round order, the frame that the basis
+updates is XORed with the mask, the flip is the parity of the mask over the
+observable's support, and the observable is the parity of the updated frame
+over the support. One record per committed round and basis goes to the
+output, in full-mask or logical form.
+
+The first commit of each run restarts both frames and both observables of
+the stream from zero, once, before the first record of the run (with basis
+"both", before the X window's first record, so the Z window of the same
+rounds does not clear them again). The previous run's values stay readable
+until then.
+
+The committed corrections of every window match its committed detection
+events. For every vertex in the commit region, the number of kept edges that
+end on it (crossing time edges included) is odd exactly when its loaded
+detection event is set.
 
 Windows
 -------
 
-A stream's window starts at its commit pointer. With window size ``W`` it is
-ready when ``W`` rounds are buffered from the pointer, and then commits the
-older ``W/2`` layers. If a round marked end of run is buffered within ``W``
-rounds of the pointer, the window ends there, is final (no open time
-boundary) and commits every layer. The first window of a run is ``W - k``
-layers and commits ``W/2 - k``, where ``k`` is the stagger of that run.
+A stream's window starts at its commit pointer, the oldest round not yet
+committed. The window size ``W`` is even, 2 to 34, and ``2d`` is the usual
+choice. The longest window is ``W`` layers. It is ready when that many rounds
+are buffered from the pointer, is not final, and commits the older ``W/2``
+layers. The newer half is the buffer region, which is decoded again as part
+of the next window.
 
-The stagger gives each stream its own due slot in a round count shared by
-all streams. A round timer counts ``ROUND_PERIOD`` cycles per round (575 by
-default) and wraps a phase counter ``g`` modulo ``W/2``. When the first round
-of a run of stream ``s`` is buffered, ``k = (g - floor(s * W / 8)) mod (W/2)``
-and it is shown in the STAGGER register until the next run of that stream
-starts.
+If a round marked end of run is buffered within the longest window, the
+window ends at the first such round, is final (no open time boundary) and
+commits every layer. A window never spans two runs.
+
+The first window of a run is shortened by the stagger ``k`` of that run: it
+is at most ``W - k`` layers long and commits ``W/2 - k`` (or all of its
+layers when it is final). After that every stream commits ``W/2`` rounds per
+window and keeps its own due slot.
+
+A window's extent and finality are fixed when it becomes ready, and a later
+end mark (see Input) never changes a ready window. Its mode (window size,
+basis, noise model, output format, distance, erasure) is the epoch of its
+first round, read when it becomes ready.
+
+As an example with ``W = 6``, ``k = 0`` and a run of rounds 0 to 10 with
+round 10 final, the windows are rounds 0-5 (commit 0-2), 3-8 (commit 3-5),
+6-10 (final, commit 6-10).
+
+Stagger
+~~~~~~~
+
+The stagger gives each stream its own due slot in a round count shared by all
+streams. A round timer counts ``ROUND_PERIOD`` cycles per round and advances
+a phase counter ``g``, which goes to 0 when ``g + 1 >= W/2`` and otherwise to
+``g + 1``. ``W`` here is the window size of the newest epoch, and a ``g`` that
+is not below ``W/2`` is taken as 0. When the first round of a run of stream
+``s`` is buffered,
+
+``k = (g - floor(s * W / 8)) mod (W/2)``
+
+with ``W`` of that round's epoch. ``k`` is shown in the STAGGER register
+until the next run of that stream starts. When the first window is decoded
+with a smaller window size (an in-place change, see Configuration), it uses
+``min(k, W/2 - 1)``. At distance 9 with ``W = 18`` four streams that start
+together get due slots 2, 2, 2 and 3 rounds apart, and streams that start at
+different times keep the slots of the shared count.
+
+Service
+~~~~~~~
 
 Ready windows are served round robin over streams, one stream's pending
 window at a time. With basis "both" the X window is decoded, then the Z
-window. A window's LOAD waits until the previous window of the same stream
-and basis has written its buffer layer back. The rounds of the older half
-are freed after the last basis has written back.
+window of the same rounds. A window's LOAD waits until the previous window of
+the same stream and basis has written its buffer layer back, whatever the
+time between the two windows. The rounds of the committed older half are
+freed after the last basis has written back.
 
 Input
 -----
 
-Detection events are the XOR of a round with the stream's previous accepted
-raw round. The reference is zero after reset and after a final round, and
-also after a dropped packet that carries the final mark. A dropped round
-leaves the reference unchanged otherwise. Every accepted round takes the next
-sequence number of its stream (from 0 after reset). A dropped final packet
-marks the newest buffered round of the stream as end of run unless that round
-already is one. A round is dropped for overflow when its stream has no free
-slot, and dropped for framing when its length is wrong for the format or its
-stream is not below the configured stream count.
+A round is one packet of one stream (the packet layout is in the interface
+document). Detection events are the XOR of a round with the stream's previous
+accepted raw round. The reference is zero after reset and after a final round,
+and also after a dropped packet that carries the final mark. A dropped round
+leaves the reference unchanged otherwise. Erasure flags are used raw.
+
+Every accepted round takes the next sequence number of its stream, from 0
+after reset, modulo ``2^32``. A run is the rounds of a stream from the first
+round after reset or after an end of run up to and including the next end of
+run.
+
+A round is dropped whole for overflow when its stream has no free slot (each
+stream has 64, and at distance 11 and above only stream 0 exists). It is
+dropped whole for framing when its length is wrong for the format, or when
+its stream is not below the configured stream count. A dropped packet that
+carries the final mark marks the newest buffered round of the stream as end
+of run, unless that round already is one or the stream holds no round of an
+open run. A dropped round takes no sequence number.
 
 Configuration
 -------------
 
-A set written to CONFIG is checked first and refused with BAD_CONFIG when the
-distance is even or outside 3..17, the window is odd or outside 2..34, or
-more than one stream is configured above distance 9. A valid set that changes
-a format field (distance, erasure, streams) becomes the pending set and
-replaces any earlier one. It takes effect at ingest, at the first packet
-after every stream's last round was final, as a new epoch that holds the
-whole set. A valid set that changes no format field updates the newest epoch
-in place and cancels any pending set, so each stream picks it up at its next
-window. Every window is decoded with the epoch of its first round.
+A set written to CONFIG is checked first and refused with BAD_CONFIG when
+the distance is even or outside 3..17, the window is odd or outside 2..34,
+the basis field is 3, or more than one stream is configured above distance
+9. A refused set changes nothing, and a pending set stays pending.
+
+A valid set that changes a format field (distance, erasure, streams) against
+the newest epoch becomes the pending set and replaces any earlier one. It
+waits whole, including its window size, basis, noise model and output
+format. It takes effect at ingest, at the first packet after every stream's
+last round was final, as a new epoch that holds the whole set, and that
+packet is framed with the new format. Here a stream's last round is its last
+packet that was accepted, dropped for overflow, or dropped for framing with
+the final mark, and a stream that has sent no such packet since reset counts
+as final. The table holds four epochs. When the next epoch is
+still carried by buffered rounds, ingest holds the packet until it is free.
+
+A valid set that changes no format field updates the newest epoch in place
+and cancels any pending set, so each stream picks it up at its next window
+that becomes ready. Every window is decoded with the epoch of its first
+round, so a run that is under way when a format change is written finishes
+wholly under its old settings.
+
+Errors
+------
+
+.. csv-table::
+   :header: Error, Effect, Flag, Counter
+
+   no free slot, "round dropped whole, reference kept", OVERFLOW, DROP_OVF
+   wrong packet length, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
+   stream not below the configured count, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
+   invalid configuration, "set refused, nothing changes", BAD_CONFIG, none
+
+A dropped packet with the final mark also clears the reference and ends the
+run as described under Input. Sticky flags are cleared by writing one and
+drive the interrupt through its mask.
 
 Reset
 -----
 
-Reset clears control state, the counters, the sequence numbers and the valid
+The block has one clock and one synchronous active-low reset. Reset clears
+control state, the counters, the sequence numbers, the round timer and its
+phase, the stagger values, the sticky flags, the interrupt mask and the valid
 bits of the references, frames and observables, so they read as zero. The
-configuration returns to distance 17, window 34, basis both,
-phenomenological, erasure off, one stream, full-mask output. While reset is
-asserted no ready output is high.
+buffered rounds are forgotten and the window in progress is abandoned. The
+configuration returns to one epoch with distance 17, window 34, basis both,
+phenomenological, erasure off, one stream and full-mask output, with no set
+pending and ``ROUND_PERIOD`` 575.
+
+While reset is asserted no ready or valid output is high, so no port accepts
+or offers a transfer, and ``irq`` is low. A transfer offered in the first
+cycle after reset ends is handled like any other. State that is always written before it is
+read (the vertex-layer words, the buffer rows, the peeling list) is not
+reset.

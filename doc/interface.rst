@@ -1,0 +1,250 @@
+Keelung-UF interface
+====================
+
+The block ``kuf_top`` has one clock, one synchronous reset and four bus
+ports: syndrome rounds come in on an AXI4-Stream slave, corrections leave on
+an AXI4-Stream master, and configuration, counters and frames sit behind an
+AXI4-Lite slave. This page gives everything seen at those ports. The decode
+rules behind them are in the specification, and the shared names (``KUF_*``)
+are in ``rtl/include/kuf_defs.vh``.
+
+Ports
+-----
+
+.. csv-table::
+   :header: Port, Dir, Width, Meaning
+
+   clk, in, 1, "the only clock, 575 MHz"
+   rst_n, in, 1, "synchronous reset, active low"
+   s_axis_tdata, in, 64, round packet data
+   s_axis_tvalid, in, 1, beat valid
+   s_axis_tready, out, 1, beat accepted
+   s_axis_tlast, in, 1, last beat of a round
+   s_axis_tid, in, 2, stream
+   s_axis_tuser, in, 1, "bit 0 on the TLAST beat: final round of a run"
+   m_axis_tdata, out, 64, record data
+   m_axis_tvalid, out, 1, beat valid
+   m_axis_tready, in, 1, beat accepted
+   m_axis_tlast, out, 1, last beat of a record
+   m_axis_tid, out, 2, stream
+   m_axis_tuser, out, 2, "bit 0 basis (0 X, 1 Z), bit 1 record kind (0 mask, 1 logical)"
+   s_axil_awaddr, in, 12, write address
+   s_axil_awvalid, in, 1,
+   s_axil_awready, out, 1,
+   s_axil_wdata, in, 32, write data
+   s_axil_wstrb, in, 4, "ignored, every write sets the whole register"
+   s_axil_wvalid, in, 1,
+   s_axil_wready, out, 1,
+   s_axil_bresp, out, 2, always OKAY
+   s_axil_bvalid, out, 1,
+   s_axil_bready, in, 1,
+   s_axil_araddr, in, 12, read address
+   s_axil_arvalid, in, 1,
+   s_axil_arready, out, 1,
+   s_axil_rdata, out, 32, read data
+   s_axil_rresp, out, 2, always OKAY
+   s_axil_rvalid, out, 1,
+   s_axil_rready, in, 1,
+   irq, out, 1, "high while a sticky STATUS flag and its IRQ_MASK bit are both set"
+
+The top level has one parameter, ``LINK_SLICES`` (default 0), the number of
+retiming slices in every tile link. It changes latency only, never a result.
+
+Every transfer follows the AXI rules: a valid stays high with its payload
+stable until the matching ready is seen. While ``rst_n`` is low every ready
+and valid output and ``irq`` are low. A transfer offered in the first cycle
+after reset ends is handled like any other.
+
+Round packets
+-------------
+
+Each round of a stream is one packet on ``s_axis``. ``TID`` of the first beat
+names the stream, ``TLAST`` closes the round, and ``TUSER[0]`` of the
+``TLAST`` beat marks the final round of a run. Packets of different streams
+must not interleave, and TID should stay constant within a packet.
+
+A packet holds up to three sections, each starting on a fresh 64-bit word.
+Bit ``k`` of a section is beat ``k / 64``, bit ``k % 64`` of that section.
+Bits past the end of a section are ignored.
+
+.. csv-table::
+   :header: Section, Bits, Index of a bit
+
+   X stabilizers, "(d*d - 1)/2", "``r * (d-1)/2 + m`` for array row ``r = 0..d`` and slot ``m = 0..(d-3)/2``, raw measurement of the X stabilizer in tile (``r``, ``m``)"
+   Z stabilizers, "(d*d - 1)/2", "same index on the rotated array, the Z stabilizer that the rotation places in tile (``r``, ``m``)"
+   erasure flags, "d*d, only with erasure on", "physical order ``r * d + c``"
+
+The rotation and the plaquette of every tile are in the specification,
+section "Geometry". At distance 3, X bits 0 to 3 are the X stabilizers at
+plaquettes (0, 2), (1, 1), (2, 2) and (3, 1), and Z bits 0 to 3 the Z
+stabilizers at (2, 3), (1, 2), (2, 1) and (1, 0).
+
+The packet length in beats is fixed by the distance and the erasure mode:
+
+.. csv-table::
+   :header: Distance, Stabilizer bits per basis, Beats without erasure, Beats with erasure
+
+   3, 4, 2, 3
+   5, 12, 2, 3
+   7, 24, 2, 3
+   9, 40, 2, 4
+   11, 60, 2, 4
+   13, 84, 4, 7
+   15, 112, 4, 8
+   17, 144, 6, 11
+
+A packet with any other length, or with a stream that is not below the
+configured stream count, is dropped whole for framing. A round with no free
+slot in its stream is dropped whole for overflow. ``s_axis_tready`` can be
+low in any cycle, and rounds are dropped rather than held when the buffer is
+full. The only long hold is the format switch, when a packet that would open
+a new epoch waits until the oldest epoch is free (specification, section
+"Configuration").
+
+Output records
+--------------
+
+The decoder sends one record per committed round and basis. ``TID`` is the
+stream, ``TUSER[0]`` the basis and ``TUSER[1]`` the record kind, the same on
+every beat of a record, and ``TLAST`` is set on its last beat. Unused bits
+are zero.
+
+.. csv-table::
+   :header: Kind, Beat, Bits, Content
+
+   full mask, header, "31:0", sequence number of the round
+   full mask, header, "36:32", distance of the window
+   full mask, "mask beat ``n``, ``n = 0..ceil(d*d/64) - 1``", "63:0", "correction mask bits ``64n`` to ``64n + 63``, physical order ``r * d + c``"
+   logical, only, "31:0", sequence number of the round
+   logical, only, 32, flip (parity of the mask over the observable's support)
+   logical, only, 33, running observable after this round
+
+A full-mask record is 2 beats long up to distance 7, 3 at 9 and 11, 4 at 13,
+5 at 15 and 6 at 17. The X-basis record of a round carries Z corrections
+(from the X graph), and the Z-basis record carries X corrections.
+
+Records of one stream and basis leave in round order. With basis "both" the
+X records of a window's committed rounds come before its Z records. The order
+between streams follows the order in which their windows were served. A
+held ``m_axis_tready`` stops decoding and never drops a record. Once the
+buffer is full, further rounds are dropped for overflow.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reads of unmapped addresses
+return 0, writes to them and to read-only registers are ignored, and every
+response is OKAY.
+
+.. csv-table::
+   :header: Address, Name, Access, Reset, Content
+
+   0x000, ID, RO, 0x4B554631, block identifier
+   0x004, VERSION, RO, 0x00010000, "version 1.0"
+   0x008, CTRL, W, 0, "bit 0 CLR_COUNTERS clears every counter, reads as 0"
+   0x00C, STATUS, "RW1C, RO", 0, sticky flags and state (below)
+   0x010, IRQ_MASK, RW, 0, "bits 2:0, one per sticky STATUS flag"
+   0x014, CONFIG, RW, 0x00022211, "the last accepted set (below)"
+   0x018, ACTIVE, RO, 0x00022211, "the newest epoch, in the CONFIG layout"
+   0x01C, ROUND_PERIOD, RW, 575, "bits 15:0, cycles per round of the stagger's round timer"
+   0x020, WINDOWS, RO, 0, decoded windows (each basis counts once)
+   0x024, CLUSTERS, RO, 0, peeled clusters
+   0x028, GROW_STEPS, RO, 0, GROW phases
+   0x02C, DROP_OVF, RO, 0, rounds dropped for overflow
+   0x030, DROP_FRAME, RO, 0, packets dropped for framing
+   0x034, WORST_CYC, RO, 0, longest decode of one window in cycles
+   0x038, WORST_WIN, RO, 0, the WINDOWS count of that window
+   0x03C, OBSERVABLES, RO, 0, "bit ``2s`` X-basis and bit ``2s + 1`` Z-basis observable of stream ``s``"
+   0x040, STAGGER, RO, 0, "bits ``6s + 5 : 6s`` stagger ``k`` of stream ``s``'s current run"
+   0x044, FRAME_SEL, RW, 0, frame read selection (below)
+   0x048, FRAME_DATA, RO, 0, 32 bits of the selected frame
+
+Counters are 32 bits and wrap. The decode length is counted from the window's
+first LOAD command to the cycle its last correction is handed to the commit
+unit. ``ROUND_PERIOD`` 0 behaves as 1.
+
+STATUS
+~~~~~~
+
+.. csv-table::
+   :header: Bit, Name, Access, Meaning
+
+   0, OVERFLOW, RW1C, a round was dropped for overflow
+   1, FRAMING, RW1C, a packet was dropped for framing
+   2, BAD_CONFIG, RW1C, a CONFIG write was refused
+   8, PENDING, RO, a set with a format change waits for the format switch
+   9, BUSY, RO, "a round is buffered, or a window is being decoded, committed or sent"
+
+CONFIG and ACTIVE
+~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Reset, Values, Applies
+
+   "4:0", DIST, 17, "odd, 3 to 17", format switch
+   "13:8", WIN, 34, "even, 2 to 34", next window that becomes ready
+   "17:16", BASIS, 2, "0 X, 1 Z, 2 both (3 is refused)", next window that becomes ready
+   20, CODECAP, 0, "0 phenomenological, 1 code-capacity", next window that becomes ready
+   21, ERASURE, 0, "0 off, 1 erasure flags in every packet", format switch
+   "25:24", STREAMS, 0, "stream count minus one", format switch
+   28, LOGICAL, 0, "0 full-mask records, 1 logical records", next window that becomes ready
+
+Other bits are ignored on write and read as 0. A write is refused with
+BAD_CONFIG when DIST is even or outside 3..17, WIN is odd or outside 2..34,
+BASIS is 3, or STREAMS is above 0 with DIST above 9. A refused write changes
+nothing.
+
+A valid set whose DIST, ERASURE or STREAMS differs from ACTIVE becomes the
+pending set (STATUS.PENDING) and waits whole, every field included, for the
+format switch. That happens at the first packet after every stream's last
+round was final and opens a new epoch, which ACTIVE then shows. A valid set
+with the same format fields as ACTIVE updates the newest epoch at once,
+cancels any pending set, and each stream uses it from its next window that
+becomes ready. CONFIG always reads back the last accepted set. Every window
+is decoded with the epoch of its first round, so a run never changes settings
+midway.
+
+FRAME_SEL and FRAME_DATA
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+
+   "3:0", WORD, "32-bit word of the frame, 0 to 9"
+   8, PAULI, "0 the X frame, 1 the Z frame"
+   "13:12", STREAM, stream
+
+FRAME_DATA returns frame bits ``32 * WORD`` to ``32 * WORD + 31`` in
+physical order ``r * d + c``, for the selection written last. Bits beyond
+``d * d`` and words 10 to 15 read 0. The X frame collects X corrections (from
+Z-basis windows) and the Z frame Z corrections (from X-basis windows). Both
+frames and both observables of a stream restart from zero at the first
+commit of each run, and they keep the previous run's values until then.
+
+AXI4-Lite
+~~~~~~~~~
+
+The write address and write data can arrive in either order or together, and
+the write takes effect when both have been accepted. The response follows it.
+One write and one read are in flight at a time. A read returns the register
+as it is when the read address is accepted.
+
+Meeting requests
+----------------
+
+.. csv-table::
+   :header: Requests in the same cycle or interval, Outcome
+
+   "W1C write to STATUS and a new event of that flag", "the flag stays set (the event wins)"
+   "CLR_COUNTERS and a counted event", "the counter reads 0 afterwards (the clear wins, the event is not counted)"
+   "CONFIG write while a set is pending", "checked as any write: a format change replaces the pending set, a set without one cancels it, a refused set keeps it"
+   "CONFIG write in the cycle of the format switch", "the switch takes the pending set as it was, then the write is checked against the new epoch"
+   "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"
+   "FRAME_DATA or OBSERVABLES read while a record is committed", "the order is free; the read returns the state before or after that record, never part of one"
+   "FRAME_SEL write and FRAME_DATA read in the same cycle", "the order is free"
+   "ROUND_PERIOD write during a round", "the order is free; the new period holds from the next round at the latest"
+   "dropped final packet and a window of that stream that is already ready", "the ready window is decoded as it was formed and the end mark applies to the next one"
+   "windows of several streams ready in the same cycle", "served round robin, starting after the stream served last"
+   "packet that opens a new epoch while the oldest epoch is still carried by buffered rounds", "the packet is held (``s_axis_tready`` low) until that epoch is free"
+   "output held (``m_axis_tready`` low) while rounds keep arriving", "decoding stops at the commit unit, the buffer fills, and later rounds are dropped for overflow; no record is lost"
+   "reset while a packet, record or register access is in flight", "the transfer is abandoned; a new packet must start with its first beat after reset"

@@ -1,0 +1,185 @@
+Test plan
+=========
+
+Keelung-UF is verified against one C++ transaction-level reference model
+(``dv/model/``), written from the specification by engineers who do not read
+the RTL. Where the two disagree, the specification decides which is fixed.
+Expected values always come from the model or from an independent
+implementation inside a testbench, never from the design.
+
+Every test is a make target listed in ``TEST_TARGETS``, so ``make test`` runs
+them all. Tests are self-checking, run under Verilator with ``--assert`` and
+the bound checkers, use fixed seeds and exit non-zero on any mismatch, checker
+failure, missing file or cycle-watchdog expiry. A hang is a failure.
+
+Unit tests
+----------
+
+.. csv-table::
+   :header: Target, Unit, What it covers
+
+   test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants"
+   test-tile, vertex tile, "every phase on one tile or a few tiles against hand-derived states, link handshake"
+   test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
+   test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34"
+   test-array-slices3, tile array, "the same seeds as test-array with three retiming slices per link"
+   test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
+   test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure"
+   test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs"
+   test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
+   test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service"
+
+Top-level tests
+---------------
+
+The top-level harness (``dv/harness/``) drives ``kuf_top`` through its ports
+only. It samples data errors, measurement errors and erasures on fixed seeds,
+keeps a true error state per stream, packs rounds into packets, and drives
+``s_axis`` with random gaps and ``m_axis_tready`` with random backpressure.
+It feeds the same rounds, drops and configuration writes to the model, and
+compares every output record (mask, flip, observable, sequence number,
+distance), the frames and observables read back over AXI4-Lite, the counters
+and STAGGER with the model bit for bit. For every committed window it checks
+that the committed corrections match the committed detection events (in the
+model's window decoder, which decodes exactly the windows the block decodes).
+It measures the latency of every window, from the last input beat of the
+window's last round to the last output beat of its last record, and reports
+percentiles. A cycle watchdog fails any test that makes no output progress
+for too long.
+
+Each test reads its case file from ``dv/tests/cases/`` (configuration, noise,
+seeds and the sequence of steps) and must finish in under a minute.
+
+.. csv-table::
+   :header: Target, Case files, What it covers
+
+   test-top-smoke, smoke.txt, "register reset values, distance 3 and 5, one stream, basis both, a few windows and a final window"
+   test-top-dist-small, "dist_03.txt, dist_05.txt, dist_07.txt, dist_09.txt", "one stream at distance 3, 5, 7 and 9: both bases with W 6 and then W 2, basis X code-capacity with erasure, basis Z with erasure and W 8, both bases code-capacity with logical output"
+   test-top-dist-large, "dist_11.txt, dist_13.txt, dist_15.txt, dist_17.txt", "one stream at distance 11, 13, 15 and 17: basis X phenomenological, basis Z code-capacity with erasure, both bases with erasure, both bases at the reset configuration (W 34)"
+   test-top-traffic, traffic.txt, "four streams at distance 9 with erasure, then logical output with staggered starts, then three streams at distance 5 in code-capacity mode, with input gaps (p = 0.3) and output backpressure (p = 0.4)"
+   test-top-reset, reset.txt, "reset in mid-decode and in mid-packet, an AXI4-Lite read and a packet in the first cycle after each reset, then new runs compared with a fresh model"
+   test-top-config, config.txt, "every refused configuration (distance 0, 1, 4, 18 and 19, window 0, 1, 33, 35 and 36, basis 3, two and four streams above distance 9, a refused write while a set is pending), the interrupt mask and W1C, a short and a long packet, TID 2 and 3 with two streams, a short final packet that ends a run"
+   test-top-corners, corners.txt, "a round in which every stabilizer fires, clusters on both boundaries (distance 3 at p = 0.12), measurement errors across the commit line, lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph"
+   test-top-overflow, "overflow.txt, endmark.txt", "output held until ingest overflows, seven more rounds with finals among them dropped, then released, each round classified through DROP_OVF; a short final packet while windows of the stream wait behind a held output"
+   test-top-review-writeback, review_writeback.txt, "second review case 12"
+   test-top-review-config, review_config.txt, "second review case 13 and a mode change while another stream drains"
+   test-top-review-stagger, review_stagger.txt, "second review case 14"
+   test-top-review-frames, review_frames.txt, "second review case 15"
+   test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"
+
+Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
+AXI4-Lite ready and valid outputs and ``irq`` stay low from the second cycle
+of every reset while transfers are offered, that no write response or read
+data arrives unasked, and, for every run that ends with a final round and no
+drop or configuration change inside it, that the accumulated masks leave the
+true error of the run without syndrome (the residual check).
+
+Status
+~~~~~~
+
+Every top-level target above except test-top-slices3 passed on the design as
+of this revision, and each took under a minute on the project machine. The
+test-top-slices3 build was run by hand once on the eight distance cases and
+passed. It is kept out of CI because a second build of the model takes about
+eleven minutes of two cores, as does the main one. The harness was also
+checked to fail when the model is fed one wrong stabilizer bit. The unit
+targets are owned by their units and their state is not recorded here.
+
+Case files
+~~~~~~~~~~
+
+A case file is a list of steps, one per line, each a name followed by
+``key=value`` arguments, with ``#`` starting a comment. Steps run in order on
+one fresh instance of the block, and after the last step the harness waits
+for every expected record.
+
+.. csv-table::
+   :header: Step, Arguments, Action
+
+   seed, value, "seed of the noise, gaps, backpressure and the random initial state"
+   cover, names, cover points that must be hit by the end of the case
+   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical", "writes a valid CONFIG, checks read-back, PENDING and ACTIVE, and passes it to the model"
+   bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
+   period, cycles, writes ROUND_PERIOD
+   noise, "data, meas, erase", "probabilities per qubit or stabilizer and round; the final round of a run has no measurement error"
+   gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
+   run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
+   error, "stream, pauli, qubit", injects a data error before the stream's next round
+   overflow, "stream, extra, final_every", "holds the output, sends rounds until one is dropped, then ``extra`` more with finals among them, each round classified by DROP_OVF"
+   bad_packet, "stream, kind (short, long, stream), final", "sends a packet that must be dropped for framing"
+   partial, "stream, beats", sends the opening beats of a packet only
+   reset, cycles, "resets the block in mid-traffic and restarts the model"
+   hold / release / idle, cycles, output hold and plain waiting
+   irq, none, "interrupt masking and W1C"
+   check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
+   check_regs, none, reset values of the registers
+   expect_pending / expect_observables, value, direct register checks
+   stagger_rule, none, "checks every STAGGER value against the shared round count"
+   latency, none, "prints the window latency percentiles"
+
+Corner cases of the requirements
+--------------------------------
+
+.. csv-table::
+   :header: Corner case, Tests
+
+   a cluster that touches both boundaries, "test-top-corners, test-peel"
+   a cluster that straddles the commit line, "test-top-corners, test-peel"
+   a round in which every stabilizer fires, "test-top-corners, test-array"
+   a mode change while another stream drains, "test-top-review-config, test-csr"
+   output backpressure held until ingest overflows, "test-top-overflow"
+
+Second review cases
+-------------------
+
+.. csv-table::
+   :header: Case, Rule in the specification, Test
+
+   "12, LOAD before the previous write-back", "Windows, Service", "test-top-review-writeback: d = 3, W = 6, basis X, one stream, output held while 48 rounds with measurement errors (p = 0.06) arrive, then released; records, frames and counters bit-exact, write-back cover point required"
+   "13, split configuration change", "Configuration", "test-top-review-config: a d = 5 run in progress, a set with distance 3, W = 2 and code-capacity written in mid-run; STATUS.PENDING checked, the rest of the run decoded under its old epoch and the next run under the new one, bit-exact"
+   "14, stagger against a shared round count", "Windows, Stagger", "test-top-review-stagger: four streams at d = 9, W = 18 started 0, 1, 5 and 6 rounds of 575 cycles apart; every STAGGER value checked against the rule and the shared round count, every record bit-exact"
+   "15, frame at the start of a run", "Commit", "test-top-review-frames: a run with a Z and an X error on qubit (0, 0) leaves both observables at 1; they stay 1 while the next run has no commit and read 0 after its first commit, with frames compared to the model at each point"
+
+Cover points
+------------
+
+The harness counts these events from the model's windows and from the ports,
+prints the counts at the end of a test, and a test fails when a cover point
+named in its case file was not hit. The counts are not yet merged across
+tests, and the RTL's own line and branch coverage is not collected by the
+harness.
+
+.. csv-table::
+   :header: Cover point, Meaning
+
+   dist_N, a window decoded at distance N (every odd N from 3 to 17)
+   basis_x / basis_z, a window decoded in that basis
+   codecap, a window decoded in code-capacity mode
+   erasure_edge, a window with an erased edge
+   final_window, a final (closed) window
+   staggered_first, a first window shortened by k > 0
+   writeback, a window that toggles an event of its first buffer layer
+   boundary_cluster, a peeled cluster rooted at the boundary
+   multi_step, a window needing more than one growth step
+   drop_overflow, a round dropped for overflow
+   drop_framing, a packet dropped for framing
+   dropped_final, a dropped packet with the final mark
+   format_switch, a new epoch opened at ingest
+   backpressure, an output beat held by ``m_axis_tready``
+   input_gap, an input beat with ``s_axis_tvalid`` low inside a packet
+   reset_traffic, a reset while traffic is in flight
+   both_boundaries, a boundary cluster with boundary edges on both sides of the code
+   straddle, a cluster with vertices on both sides of the commit line
+   all_fire, a layer in which every stabilizer of the code has an event
+   bad_config / irq, a refused configuration and the interrupt sequence
+
+Targets
+-------
+
+The requirements' targets are measured by dedicated runs, never by CI tests,
+and every figure quoted in the documents names the make target that measured
+it. Target 1 (no overflow over 2,000 rounds at distance 17 and over 20,000
+rounds with four streams at distance 9) and target 2 (99th percentile latency
+under 2,000 cycles) are planned as long harness runs. Target 4 (logical error
+rate at distance 9 below distance 5 at p = 0.5%) is measured by the model's
+accuracy run. Target 3 (tile area) is measured on a synthesized tile.
