@@ -91,10 +91,10 @@
 
 // Array pipeline depths (full-size array, fan-out 4 trees)
 `define KUF_CMD_DEPTH       4
-`define KUF_TILE_PIPE_DEPTH 3
+`define KUF_TILE_PIPE_DEPTH 2
 `define KUF_CPL_DEPTH       4
 `define KUF_ACC_DEPTH       4
-`define KUF_MIN_DEPTH       8
+`define KUF_MIN_DEPTH       4
 `define KUF_TOKEN_DEPTH     4
 
 // Streams, windows and buffer
