@@ -7,8 +7,9 @@ COMMIT_SOURCES := $(shell sed 's/^/$(subst /,\/,$(ROOT))\//' rtl/kuf_commit.f) \
     dv/commit/kuf_commit_tb.sv
 
 TEST_TARGETS += test-commit
-LINT_BUILDS += kuf_commit
+LINT_BUILDS += kuf_commit kuf_top
 LINT_TOP_kuf_commit := kuf_commit
+LINT_TOP_kuf_top := kuf_top
 
 $(COMMIT_BUILD)/Vkuf_commit_tb: $(COMMIT_SOURCES) dv/commit/tb_commit.cpp rtl/include/kuf_defs.vh
 	@mkdir -p $(COMMIT_BUILD)
