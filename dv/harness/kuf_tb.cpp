@@ -1,0 +1,701 @@
+// Top-level harness: bus drivers, monitors and scoreboard
+#include "kuf_tb.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+#include "Vkuf_top.h"
+#include "kuf_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string bits_string(const std::vector<uint8_t>& bits) {
+  std::string text;
+  for (uint8_t bit : bits) text.push_back(bit ? '1' : '0');
+  return text;
+}
+
+}  // namespace
+
+// Code geometry
+
+Code::Code(int distance) : d(distance), stabilizers((distance * distance - 1) / 2) {
+  const int per_row = (d - 1) / 2;
+  for (int index = 0; index < stabilizers; ++index) {
+    const int r = index / per_row;
+    const int m = index % per_row;
+    const int j = 2 * m + 1 + (r % 2 == 0 ? 1 : 0);
+
+    // X plaquette (r, j) and Z plaquette (j, d - r) of the rotation
+    const int plaquettes[2][2] = {{r, j}, {j, d - r}};
+    for (int basis = 0; basis < 2; ++basis) {
+      const int pi = plaquettes[basis][0];
+      const int pj = plaquettes[basis][1];
+      std::vector<int> qubits;
+      for (int a = pi - 1; a <= pi; ++a) {
+        for (int b = pj - 1; b <= pj; ++b) {
+          if (a >= 0 && a < d && b >= 0 && b < d) qubits.push_back(a * d + b);
+        }
+      }
+      (basis == 0 ? x_qubits : z_qubits).push_back(qubits);
+    }
+  }
+}
+
+int Code::packet_words(bool erasure) const {
+  return 2 * section_words(stabilizers) + (erasure ? section_words(d * d) : 0);
+}
+
+std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure) {
+  const int stab_words = code.section_words(code.stabilizers);
+  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(erasure)), 0);
+  for (int k = 0; k < code.stabilizers; ++k) {
+    if (round.x[k]) words[k / 64] |= 1ULL << (k % 64);
+    if (round.z[k]) words[stab_words + k / 64] |= 1ULL << (k % 64);
+  }
+  if (erasure) {
+    for (int k = 0; k < code.d * code.d; ++k) {
+      if (round.erasure[k]) words[2 * stab_words + k / 64] |= 1ULL << (k % 64);
+    }
+  }
+  return words;
+}
+
+// Noise source
+
+void StreamSource::start_run(int distance, bool erasure) {
+  if (!code_ || code_->d != distance) code_ = std::make_shared<Code>(distance);
+  erasure_ = erasure;
+  x_errors_.assign(distance * distance, 0);
+  z_errors_.assign(distance * distance, 0);
+}
+
+kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, bool final,
+                                         bool perfect) {
+  const Code& code = *code_;
+  const int qubits = code.d * code.d;
+  kuf::RoundInput round;
+  round.final = final;
+  if (erasure_) round.erasure.assign(qubits, 0);
+
+  // Data errors, then erasures that replace the qubit by a random Pauli
+  for (int q = 0; q < qubits; ++q) {
+    if (rng.chance(noise.data)) {
+      const int pauli = rng.below(3);
+      if (pauli != 1) x_errors_[q] ^= 1;
+      if (pauli != 0) z_errors_[q] ^= 1;
+    }
+    if (erasure_ && rng.chance(noise.erase)) {
+      round.erasure[q] = 1;
+      x_errors_[q] ^= static_cast<uint8_t>(rng.below(2));
+      z_errors_[q] ^= static_cast<uint8_t>(rng.below(2));
+    }
+  }
+
+  // Stabilizer measurements with measurement errors
+  round.x.assign(code.stabilizers, 0);
+  round.z.assign(code.stabilizers, 0);
+  for (int k = 0; k < code.stabilizers; ++k) {
+    uint8_t x = 0;
+    uint8_t z = 0;
+    for (int q : code.x_qubits[k]) x ^= z_errors_[q];
+    for (int q : code.z_qubits[k]) z ^= x_errors_[q];
+    if (!perfect && rng.chance(noise.meas)) x ^= 1;
+    if (!perfect && rng.chance(noise.meas)) z ^= 1;
+    round.x[k] = x;
+    round.z[k] = z;
+  }
+  return round;
+}
+
+kuf::RoundInput StreamSource::all_fire_round(bool final) {
+  const Code& code = *code_;
+  kuf::RoundInput round;
+  round.final = final;
+  round.x.assign(code.stabilizers, 1);
+  round.z.assign(code.stabilizers, 1);
+  if (erasure_) round.erasure.assign(code.d * code.d, 0);
+  return round;
+}
+
+// Latency report
+
+void LatencyStats::report(const char* name) const {
+  if (samples.empty()) {
+    std::printf("%s: no windows measured\n", name);
+    return;
+  }
+  std::vector<uint64_t> sorted = samples;
+  std::sort(sorted.begin(), sorted.end());
+  auto pick = [&](double q) {
+    size_t index = static_cast<size_t>(q * static_cast<double>(sorted.size() - 1) + 0.5);
+    return sorted[std::min(index, sorted.size() - 1)];
+  };
+  std::printf("%s: %zu windows, cycles p50 %llu p99 %llu max %llu\n", name, sorted.size(),
+              static_cast<unsigned long long>(pick(0.5)),
+              static_cast<unsigned long long>(pick(0.99)),
+              static_cast<unsigned long long>(sorted.back()));
+}
+
+// Harness
+
+Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc, argv);
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  top_ = std::make_unique<Vkuf_top>(context_.get(), "top");
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->s_axis_tvalid = 0;
+  top_->m_axis_tready = 0;
+  top_->s_axil_awvalid = 0;
+  top_->s_axil_wvalid = 0;
+  top_->s_axil_bready = 0;
+  top_->s_axil_arvalid = 0;
+  top_->s_axil_rready = 0;
+  top_->eval();
+  new_model(kuf::Config());
+}
+
+Harness::~Harness() {
+  if (top_) top_->final();
+}
+
+void Harness::new_model(const kuf::Config& config) {
+  model_ = std::make_unique<kuf::Model>(config);
+  model_->on_window = [this](int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder) {
+    check_window(stream, basis, decoder);
+  };
+  for (auto& pair : frames_) {
+    pair[0].clear();
+    pair[1].clear();
+  }
+}
+
+void Harness::check_watchdog(const char* what) {
+  if (cycle_ - last_progress_ > watchdog_) {
+    std::ostringstream pending;
+    for (int s = 0; s < kuf::kStreams; ++s) {
+      if (model_->pending_records(s)) {
+        pending << ", stream " << s << " still expects " << model_->pending_records(s)
+                << " records";
+      }
+    }
+    throw Failure(std::string("watchdog: no progress for ") + std::to_string(watchdog_) +
+                  " cycles while " + what + " at cycle " + std::to_string(cycle_) +
+                  pending.str());
+  }
+}
+
+void Harness::drive_inputs() {
+  // Input stream: a beat stays until taken, a gap only between beats
+  if (!in_valid_ && !in_queue_.empty()) {
+    if (in_packet_open_ && rng_.chance(gaps_)) {
+      cover["input_gap"]++;
+    } else if (!in_packet_open_ && rng_.chance(gaps_)) {
+      // idle between packets
+    } else {
+      in_beat_ = in_queue_.front();
+      in_queue_.pop_front();
+      in_valid_ = true;
+    }
+  }
+  top_->s_axis_tvalid = in_valid_;
+  top_->s_axis_tdata = in_valid_ ? in_beat_.data : rng_.next();
+  top_->s_axis_tlast = in_valid_ ? in_beat_.last : 0;
+  top_->s_axis_tid = in_valid_ ? in_beat_.id : 0;
+  top_->s_axis_tuser = in_valid_ ? in_beat_.user : 0;
+
+  // Output ready
+  top_->m_axis_tready = hold_ ? 0 : !rng_.chance(backpressure_);
+
+  // In reset every channel offers a transfer that must not be taken
+  if (in_reset_) {
+    top_->s_axis_tvalid = 1;
+    top_->m_axis_tready = 1;
+    top_->s_axil_awvalid = 1;
+    top_->s_axil_awaddr = KUF_REG_CTRL;
+    top_->s_axil_wvalid = 1;
+    top_->s_axil_wdata = KUF_CTRL_CLR_COUNTERS;
+    top_->s_axil_wstrb = 0xf;
+    top_->s_axil_bready = 1;
+    top_->s_axil_arvalid = 1;
+    top_->s_axil_araddr = KUF_REG_ID;
+    top_->s_axil_rready = 1;
+    return;
+  }
+
+  // Lite channels with random address and data delays
+  if (lite_.active) {
+    if (lite_.write) {
+      top_->s_axil_awvalid = !lite_.addr_done && lite_.addr_delay == 0;
+      top_->s_axil_awaddr = lite_.address;
+      top_->s_axil_wvalid = !lite_.data_done && lite_.data_delay == 0;
+      top_->s_axil_wdata = lite_.data;
+      top_->s_axil_wstrb = 0xf;
+      top_->s_axil_bready = lite_.addr_done && lite_.data_done ? !rng_.chance(0.3) : 0;
+      top_->s_axil_arvalid = 0;
+      top_->s_axil_rready = 0;
+    } else {
+      top_->s_axil_arvalid = !lite_.addr_done && lite_.addr_delay == 0;
+      top_->s_axil_araddr = lite_.address;
+      top_->s_axil_rready = lite_.addr_done ? !rng_.chance(0.3) : 0;
+      top_->s_axil_awvalid = 0;
+      top_->s_axil_wvalid = 0;
+      top_->s_axil_bready = 0;
+    }
+  } else {
+    top_->s_axil_awvalid = 0;
+    top_->s_axil_wvalid = 0;
+    top_->s_axil_arvalid = 0;
+    top_->s_axil_bready = 0;
+    top_->s_axil_rready = 0;
+  }
+}
+
+void Harness::check_reset_outputs() {
+  if (top_->s_axis_tready || top_->m_axis_tvalid || top_->s_axil_awready ||
+      top_->s_axil_wready || top_->s_axil_arready || top_->s_axil_bvalid ||
+      top_->s_axil_rvalid || top_->irq) {
+    throw Failure("a ready, valid or irq output is high while reset is asserted at cycle " +
+                  std::to_string(cycle_));
+  }
+}
+
+void Harness::tick() {
+  drive_inputs();
+  top_->clk = 0;
+  top_->eval();
+  // Synchronous reset: outputs must be quiet from the second cycle of reset
+  if (in_reset_ && reset_cycles_ > 0) check_reset_outputs();
+  if (in_reset_) ++reset_cycles_;
+
+  // Handshakes seen before the rising edge
+  const bool in_fire = top_->s_axis_tvalid && top_->s_axis_tready;
+  const bool out_fire = top_->m_axis_tvalid && top_->m_axis_tready;
+  if (top_->m_axis_tvalid && !top_->m_axis_tready) cover["backpressure"]++;
+  const uint64_t out_data = top_->m_axis_tdata;
+  const bool out_last = top_->m_axis_tlast;
+  const int out_id = top_->m_axis_tid;
+  const int out_user = top_->m_axis_tuser;
+  const bool aw_fire = top_->s_axil_awvalid && top_->s_axil_awready;
+  const bool w_fire = top_->s_axil_wvalid && top_->s_axil_wready;
+  const bool b_fire = top_->s_axil_bvalid && top_->s_axil_bready;
+  const bool ar_fire = top_->s_axil_arvalid && top_->s_axil_arready;
+  const bool r_fire = top_->s_axil_rvalid && top_->s_axil_rready;
+  const uint32_t r_data = top_->s_axil_rdata;
+  const int b_resp = top_->s_axil_bresp;
+  const int r_resp = top_->s_axil_rresp;
+  if (!in_reset_ && (top_->s_axil_bvalid && !(lite_.active && lite_.write && lite_.addr_done &&
+                                               lite_.data_done))) {
+    throw Failure("write response without a write at cycle " + std::to_string(cycle_));
+  }
+  if (!in_reset_ && top_->s_axil_rvalid && !(lite_.active && !lite_.write && lite_.addr_done)) {
+    throw Failure("read data without a read at cycle " + std::to_string(cycle_));
+  }
+
+  top_->clk = 1;
+  top_->eval();
+  ++cycle_;
+
+  if (in_reset_) return;
+
+  if (in_fire) {
+    note_progress();
+    in_valid_ = false;
+    in_packet_open_ = !in_beat_.last;
+    if (in_beat_.last && in_beat_.seq >= 0) {
+      in_cycle_[{in_beat_.id, static_cast<uint32_t>(in_beat_.seq)}] = cycle_;
+    }
+  }
+  if (out_fire) {
+    note_progress();
+    on_output_beat(out_data, out_last, out_id, out_user);
+  }
+  if (lite_.active) {
+    if (lite_.addr_delay > 0) --lite_.addr_delay;
+    if (lite_.data_delay > 0) --lite_.data_delay;
+    if (lite_.write) {
+      if (aw_fire) lite_.addr_done = true;
+      if (w_fire) lite_.data_done = true;
+      if (b_fire) {
+        if (b_resp != 0) throw Failure("write response not OKAY at " + hex(lite_.address));
+        lite_.resp_done = true;
+      }
+    } else {
+      if (ar_fire) lite_.addr_done = true;
+      if (r_fire) {
+        if (r_resp != 0) throw Failure("read response not OKAY at " + hex(lite_.address));
+        lite_.result = r_data;
+        lite_.resp_done = true;
+      }
+    }
+  }
+}
+
+bool Harness::irq() const { return top_->irq != 0; }
+
+void Harness::idle(int cycles) {
+  for (int i = 0; i < cycles; ++i) tick();
+}
+
+uint32_t Harness::read(uint32_t address, bool immediate) {
+  lite_ = LiteOp();
+  lite_.active = true;
+  lite_.write = false;
+  lite_.address = address;
+  lite_.addr_delay = !immediate && rng_.chance(0.3) ? rng_.below(3) : 0;
+  const uint64_t start = cycle_;
+  while (!lite_.resp_done) {
+    tick();
+    if (cycle_ - start > 2000) throw Failure("AXI4-Lite read of " + hex(address) + " hangs");
+  }
+  lite_.active = false;
+  note_progress();
+  return lite_.result;
+}
+
+void Harness::write(uint32_t address, uint32_t data) {
+  lite_ = LiteOp();
+  lite_.active = true;
+  lite_.write = true;
+  lite_.address = address;
+  lite_.data = data;
+  lite_.addr_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+  lite_.data_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+  const uint64_t start = cycle_;
+  while (!lite_.resp_done) {
+    tick();
+    if (cycle_ - start > 2000) throw Failure("AXI4-Lite write of " + hex(address) + " hangs");
+  }
+  lite_.active = false;
+  note_progress();
+}
+
+void Harness::reset_block(int cycles, bool mid_traffic) {
+  if (mid_traffic && (!input_idle() || out_open_ || model_->pending_records(0) ||
+                      model_->pending_records(1) || model_->pending_records(2) ||
+                      model_->pending_records(3))) {
+    cover["reset_traffic"]++;
+  }
+
+  // Abandon every transfer in flight
+  in_queue_.clear();
+  in_valid_ = false;
+  in_packet_open_ = false;
+  out_open_ = false;
+  out_rec_ = OutRecord();
+  lite_ = LiteOp();
+  in_cycle_.clear();
+  out_cycle_.clear();
+  runs_.clear();
+  run_starts_.clear();
+
+  top_->rst_n = 0;
+  in_reset_ = true;
+  reset_cycles_ = 0;
+  for (int i = 0; i < cycles; ++i) tick();
+  in_reset_ = false;
+  top_->rst_n = 1;
+  reset_end_cycle_ = cycle_;
+  note_progress();
+}
+
+void Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final,
+                             int64_t seq) {
+  for (size_t i = 0; i < words.size(); ++i) {
+    Beat beat;
+    beat.data = words[i];
+    beat.last = i + 1 == words.size();
+    beat.id = stream;
+    beat.user = beat.last && final ? 1 : (rng_.below(2) && !beat.last ? 1 : 0);
+    beat.first = i == 0;
+    beat.seq = seq;
+    in_queue_.push_back(beat);
+  }
+}
+
+void Harness::wait_input_idle() {
+  while (!input_idle()) {
+    tick();
+    check_watchdog("sending input");
+  }
+}
+
+void Harness::send_partial(int beats) {
+  const size_t keep = static_cast<size_t>(beats);
+  while (in_queue_.size() > keep) in_queue_.pop_back();
+  wait_input_idle();
+}
+
+void Harness::note_run_start(int stream, uint32_t seq) { run_starts_.insert({stream, seq}); }
+
+void Harness::on_output_beat(uint64_t data, bool last, int id, int user) {
+  if (!out_open_) {
+    out_rec_ = OutRecord();
+    out_rec_.stream = id;
+    out_rec_.basis = user & 1;
+    out_rec_.logical = (user >> 1) & 1;
+    out_open_ = true;
+  } else if (id != out_rec_.stream || (user & 1) != out_rec_.basis ||
+             ((user >> 1) & 1) != static_cast<int>(out_rec_.logical)) {
+    throw Failure("TID or TUSER changes inside an output record at cycle " +
+                  std::to_string(cycle_));
+  }
+  out_rec_.beats.push_back(data);
+  if (!last) {
+    if (out_rec_.beats.size() > 1 + KUF_FRAME_WORDS) {
+      throw Failure("output record longer than any format at cycle " + std::to_string(cycle_));
+    }
+    return;
+  }
+  out_open_ = false;
+  out_rec_.last_cycle = cycle_;
+  compare_record(out_rec_);
+}
+
+void Harness::compare_record(const OutRecord& rec) {
+  kuf::Record want;
+  std::ostringstream where;
+  where << "record of stream " << rec.stream << " basis " << (rec.basis ? "Z" : "X")
+        << " at cycle " << cycle_;
+  if (rec.stream < 0 || rec.stream >= kuf::kStreams || !model_->pop_record(rec.stream, want)) {
+    throw Failure("unexpected " + where.str() + " (the model has no record), first beat " +
+                  hex(rec.beats[0]));
+  }
+  where << ", expected seq " << want.seq;
+  const int want_basis = want.basis == kuf::Basis::Z ? 1 : 0;
+  if (rec.basis != want_basis) throw Failure("basis differs: " + where.str());
+  if (rec.logical != want.logical) throw Failure("record kind differs: " + where.str());
+  const uint32_t seq = static_cast<uint32_t>(rec.beats[0] & 0xffffffffULL);
+  if (seq != want.seq) {
+    throw Failure("sequence number differs: " + where.str() + ", seen " + std::to_string(seq));
+  }
+  const int d = want.distance;
+  const int qubits = d * d;
+
+  // The harness frame restarts at the first record of each run
+  std::vector<uint8_t>* frame = &frames_[rec.stream][rec.basis == 0 ? 1 : 0];
+  if (run_starts_.count({rec.stream, seq})) {
+    frames_[rec.stream][0].assign(qubits, 0);
+    frames_[rec.stream][1].assign(qubits, 0);
+    run_starts_.erase({rec.stream, seq});
+  }
+
+  if (want.logical) {
+    if (rec.beats.size() != 1) throw Failure("logical record is not one beat: " + where.str());
+    const uint64_t flip = (rec.beats[0] >> 32) & 1;
+    const uint64_t observable = (rec.beats[0] >> 33) & 1;
+    if (rec.beats[0] >> 34) throw Failure("unused logical bits set: " + where.str());
+    if (flip != want.flip || observable != want.observable) {
+      throw Failure("logical record differs: " + where.str() + ", expected flip " +
+                    std::to_string(want.flip) + " observable " +
+                    std::to_string(want.observable) + ", seen flip " + std::to_string(flip) +
+                    " observable " + std::to_string(observable));
+    }
+  } else {
+    const size_t beats = 1 + static_cast<size_t>((qubits + 63) / 64);
+    if (rec.beats.size() != beats) {
+      throw Failure("mask record has " + std::to_string(rec.beats.size()) + " beats, expected " +
+                    std::to_string(beats) + ": " + where.str());
+    }
+    const int distance = static_cast<int>((rec.beats[0] >> 32) & 0x1f);
+    if (distance != d) {
+      throw Failure("header distance " + std::to_string(distance) + ", expected " +
+                    std::to_string(d) + ": " + where.str());
+    }
+    if (rec.beats[0] >> 37) throw Failure("unused header bits set: " + where.str());
+    std::vector<uint8_t> seen(qubits, 0);
+    for (int q = 0; q < qubits; ++q) seen[q] = (rec.beats[1 + q / 64] >> (q % 64)) & 1;
+    for (size_t beat = 1; beat < rec.beats.size(); ++beat) {
+      for (int bit = 0; bit < 64; ++bit) {
+        const int q = static_cast<int>(beat - 1) * 64 + bit;
+        if (q >= qubits && ((rec.beats[beat] >> bit) & 1)) {
+          throw Failure("mask bit beyond d*d set: " + where.str());
+        }
+      }
+    }
+    if (seen != want.mask) {
+      std::ostringstream windows;
+      for (const kuf::WindowStats& stat : model_->window_stats()) {
+        if (stat.stream != rec.stream || stat.first_seq + 40 < seq || stat.first_seq > seq) continue;
+        windows << "\n  model window: basis " << (stat.basis == kuf::Basis::Z ? "Z" : "X")
+                << " first seq " << stat.first_seq << " layers " << stat.layers << " commit "
+                << stat.commit_layers << (stat.final ? " final" : "")
+                << (stat.first_of_run ? " first-of-run" : "") << " steps " << stat.growth_steps;
+      }
+      throw Failure("mask differs: " + where.str() + "\n  expected " + bits_string(want.mask) +
+                    "\n  seen     " + bits_string(seen) + windows.str());
+    }
+    if (frame->size() != static_cast<size_t>(qubits)) frame->assign(qubits, 0);
+    for (int q = 0; q < qubits; ++q) (*frame)[q] ^= seen[q];
+  }
+  out_cycle_[{rec.stream, rec.basis, seq}] = rec.last_cycle;
+  ++records_checked;
+
+  // Residual syndrome at the end of a checked run
+  for (auto it = runs_.begin(); it != runs_.end(); ++it) {
+    if (it->stream != rec.stream || it->final_seq != seq || want.logical) continue;
+    const Code code(it->distance);
+    const bool x_basis = rec.basis == 0;
+    if (x_basis ? !it->check_x : !it->check_z) continue;
+    const std::vector<uint8_t>& truth = x_basis ? it->z_errors : it->x_errors;
+    for (int k = 0; k < code.stabilizers; ++k) {
+      uint8_t syndrome = 0;
+      for (int q : (x_basis ? code.x_qubits[k] : code.z_qubits[k])) {
+        syndrome ^= truth[q] ^ (*frame)[q];
+      }
+      if (syndrome) {
+        throw Failure("residual error after the run ending at seq " + std::to_string(seq) +
+                      " has a syndrome at " + (x_basis ? "X" : "Z") + " stabilizer " +
+                      std::to_string(k) + ": " + where.str());
+      }
+    }
+    if (x_basis) it->check_x = false;
+    else it->check_z = false;
+    ++runs_checked;
+  }
+}
+
+// Independent check of one decoded window: committed corrections against events
+void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder) {
+  const kuf::WindowSpec& spec = decoder.spec();
+  const kuf::WindowResult& result = decoder.result();
+  const int layers = spec.layers;
+  const int commit = spec.commit_layers;
+  std::ostringstream where;
+  where << "window of stream " << stream << " basis " << (basis == kuf::Basis::Z ? "Z" : "X")
+        << " layers " << layers << " commit " << commit;
+
+  std::vector<uint8_t> parity(static_cast<size_t>(layers) * kuf::kTiles, 0);
+  std::vector<kuf::DataBits> masks(static_cast<size_t>(commit));
+  kuf::TileBits writeback;
+  bool touched_left = false;
+  bool touched_right = false;
+  bool boundary_edge = false;
+  for (const kuf::PeelEdge& edge : decoder.edges()) {
+    const int far = decoder.neighbour_id(edge.layer, edge.tile, edge.port);
+    if (far < 0) throw Failure("peeled edge on an off port in " + where.str());
+    const int far_layer = far == 0 ? edge.layer : (far - 1) / kuf::kTiles;
+    const int far_tile = far == 0 ? -1 : (far - 1) % kuf::kTiles;
+    if (far == 0) boundary_edge = true;
+    if (far == 0 && edge.port < kuf::kLinks) {
+      const int position = decoder.geometry().data_position(edge.tile, edge.port);
+      if (position % kuf::kDataCols == 0) touched_left = true;
+      if (position % kuf::kDataCols == spec.distance - 1) touched_right = true;
+    }
+    const int lower = std::min(edge.layer, far_layer);
+    if (lower >= commit) continue;
+    parity[static_cast<size_t>(edge.layer) * kuf::kTiles + edge.tile] ^= 1;
+    if (far != 0) parity[static_cast<size_t>(far_layer) * kuf::kTiles + far_tile] ^= 1;
+    if (edge.port < kuf::kLinks) {
+      masks[edge.layer].flip(decoder.geometry().data_position(edge.tile, edge.port));
+    } else if (std::max(edge.layer, far_layer) == commit && far != 0) {
+      writeback.flip(edge.tile);
+    }
+  }
+  for (int l = 0; l < commit; ++l) {
+    for (int t = 0; t < kuf::kTiles; ++t) {
+      const bool event = spec.defects[l][t];
+      if (parity[static_cast<size_t>(l) * kuf::kTiles + t] != static_cast<uint8_t>(event)) {
+        throw Failure("committed corrections do not match the events at layer " +
+                      std::to_string(l) + " tile " + std::to_string(t) + " in " + where.str());
+      }
+    }
+    if (masks[l] != result.masks[l]) {
+      throw Failure("model mask differs from its kept edges at layer " + std::to_string(l) +
+                    " in " + where.str());
+    }
+  }
+  if (!spec.final && commit < layers && writeback != result.writeback) {
+    throw Failure("model write-back differs from its crossing edges in " + where.str());
+  }
+  ++windows_checked;
+
+  // Cover points
+  cover["dist_" + std::to_string(spec.distance)]++;
+  cover[basis == kuf::Basis::Z ? "basis_z" : "basis_x"]++;
+  if (spec.code_capacity) cover["codecap"]++;
+  for (const kuf::DataBits& image : spec.erasures) {
+    if (image.any()) {
+      cover["erasure_edge"]++;
+      break;
+    }
+  }
+  if (spec.final) cover["final_window"]++;
+  if (writeback.any()) cover["writeback"]++;
+  if (boundary_edge) cover["boundary_cluster"]++;
+  if (touched_left && touched_right) cover["both_boundaries"]++;
+  if (result.growth_steps > 1) cover["multi_step"]++;
+
+  // Straddling cluster: one non-zero root on both sides of the commit line
+  const Code code(spec.distance);
+  const int per_row = (spec.distance - 1) / 2;
+  std::set<uint32_t> below;
+  bool straddles = false;
+  for (int l = 0; l < layers; ++l) {
+    for (int index = 0; index < code.stabilizers; ++index) {
+      const int tile = (index / per_row) * kuf::kSlots + index % per_row;
+      const uint32_t root = decoder.word(l, tile) & kuf::kWordRootMask;
+      if (root == 0) continue;
+      if (l < commit) below.insert(root);
+      else if (below.count(root)) straddles = true;
+    }
+  }
+  if (straddles && commit < layers) cover["straddle"]++;
+
+  // Every stabilizer of one layer fired
+  for (int l = 0; l < layers; ++l) {
+    bool every = true;
+    for (int index = 0; index < code.stabilizers && every; ++index) {
+      const int tile = (index / per_row) * kuf::kSlots + index % per_row;
+      every = spec.defects[l][tile];
+    }
+    if (every) {
+      cover["all_fire"]++;
+      break;
+    }
+  }
+}
+
+void Harness::drain(uint64_t limit) {
+  const uint64_t start = cycle_;
+  for (;;) {
+    bool pending = out_open_;
+    for (int s = 0; s < kuf::kStreams; ++s) pending |= model_->pending_records(s) > 0;
+    if (!pending) break;
+    tick();
+    check_watchdog("waiting for records");
+    if (cycle_ - start > limit) throw Failure("drain limit reached");
+  }
+
+  // Nothing more may arrive
+  idle(400);
+}
+
+void Harness::compute_latency() {
+  std::map<std::pair<int, uint32_t>, uint64_t> worst;
+  for (const kuf::WindowStats& stat : model_->window_stats()) {
+    const uint32_t last_round = stat.first_seq + static_cast<uint32_t>(stat.layers) - 1;
+    const uint32_t last_record = stat.first_seq + static_cast<uint32_t>(stat.commit_layers) - 1;
+    auto in = in_cycle_.find({stat.stream, last_round});
+    auto out = out_cycle_.find({stat.stream, stat.basis == kuf::Basis::Z ? 1 : 0, last_record});
+    if (in == in_cycle_.end() || out == out_cycle_.end() || out->second < in->second) continue;
+    uint64_t& slot = worst[{stat.stream, stat.first_seq}];
+    slot = std::max(slot, out->second - in->second);
+  }
+  for (const auto& item : worst) latency.samples.push_back(item.second);
+}
+
+}  // namespace tb

@@ -1,0 +1,223 @@
+// Top-level harness around kuf_top
+#ifndef KUF_TB_H
+#define KUF_TB_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "kuf_model.h"
+
+class Vkuf_top;
+class VerilatedContext;
+
+namespace tb {
+
+// Any mismatch, protocol fault or time-out
+class Failure : public std::runtime_error {
+ public:
+  explicit Failure(const std::string& what) : std::runtime_error(what) {}
+};
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(engine_); }
+  bool chance(double p) { return p > 0.0 && uniform() < p; }
+  uint64_t next() { return engine_(); }
+  int below(int n) { return static_cast<int>(next() % static_cast<uint64_t>(n)); }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// Code geometry of the packet, written from the interface document
+struct Code {
+  explicit Code(int distance);
+  int d;
+  int stabilizers;  // (d*d - 1) / 2 per basis
+  // Physical qubits r * d + c of each stabilizer, packet order
+  std::vector<std::vector<int>> x_qubits;
+  std::vector<std::vector<int>> z_qubits;
+  int section_words(int bits) const { return (bits + 63) / 64; }
+  int packet_words(bool erasure) const;
+  int mask_words() const { return section_words(d * d); }
+};
+
+// Noise of one stream: true error state and raw rounds
+struct NoiseParams {
+  double data = 0.0;
+  double meas = 0.0;
+  double erase = 0.0;
+};
+
+class StreamSource {
+ public:
+  StreamSource() = default;
+  void start_run(int distance, bool erasure);
+  // Next raw round; a perfect round has no measurement error
+  kuf::RoundInput next_round(Rng& rng, const NoiseParams& noise, bool final, bool perfect);
+  kuf::RoundInput all_fire_round(bool final);
+  void inject(bool x_error, int qubit) { (x_error ? x_errors_ : z_errors_).at(qubit) ^= 1; }
+  const std::vector<uint8_t>& x_errors() const { return x_errors_; }
+  const std::vector<uint8_t>& z_errors() const { return z_errors_; }
+  int distance() const { return code_ ? code_->d : 0; }
+  const Code& code() const { return *code_; }
+
+ private:
+  std::shared_ptr<Code> code_;
+  bool erasure_ = false;
+  std::vector<uint8_t> x_errors_;
+  std::vector<uint8_t> z_errors_;
+};
+
+std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure);
+
+struct Beat {
+  uint64_t data = 0;
+  bool last = false;
+  int id = 0;
+  int user = 0;
+  bool first = false;
+  int64_t seq = -1;  // sequence number the model gave the round, -1 when dropped
+};
+
+struct OutRecord {
+  int stream = 0;
+  int basis = 0;
+  bool logical = false;
+  std::vector<uint64_t> beats;
+  uint64_t last_cycle = 0;
+};
+
+// Latency of one window, input of its last round to its last record
+struct LatencyStats {
+  std::vector<uint64_t> samples;
+  void report(const char* name) const;
+};
+
+class Harness {
+ public:
+  Harness(uint64_t seed, int argc, char** argv);
+  ~Harness();
+
+  // Clock and reset
+  void tick();
+  void idle(int cycles);
+  void reset_block(int cycles, bool mid_traffic);
+  uint64_t cycle() const { return cycle_; }
+  uint64_t cycles_since_reset() const { return cycle_ - reset_end_cycle_; }
+
+  // AXI4-Lite master
+  uint32_t read(uint32_t address, bool immediate = false);
+  void write(uint32_t address, uint32_t data);
+
+  // AXI4-Stream input
+  void enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final, int64_t seq);
+  void wait_input_idle();
+  // Sends the first beats of the queued packet and drops the rest of it
+  void send_partial(int beats);
+  bool input_idle() const { return in_queue_.empty() && !in_valid_; }
+
+  // Output side
+  void set_backpressure(double p) { backpressure_ = p; }
+  void set_gaps(double p) { gaps_ = p; }
+  void hold_output(bool hold) { hold_ = hold; }
+  void drain(uint64_t limit);
+
+  // Watchdog on a wait with no progress
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
+  bool irq() const;
+
+  kuf::Model& model() { return *model_; }
+  void new_model(const kuf::Config& config);
+
+  Rng& rng() { return rng_; }
+  std::map<std::string, uint64_t> cover;
+  LatencyStats latency;
+  uint64_t records_checked = 0;
+  uint64_t windows_checked = 0;
+
+  // Run bookkeeping for the residual-syndrome check
+  struct RunCheck {
+    int stream;
+    uint32_t first_seq;
+    uint32_t final_seq;
+    int distance;
+    std::vector<uint8_t> x_errors;
+    std::vector<uint8_t> z_errors;
+    bool check_x;  // Z frame against Z errors (X-basis decode)
+    bool check_z;
+  };
+  void expect_run(const RunCheck& run) { runs_.push_back(run); }
+  void note_run_start(int stream, uint32_t seq);
+  void compute_latency();
+  int runs_checked = 0;
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void on_output_beat(uint64_t data, bool last, int id, int user);
+  void compare_record(const OutRecord& rec);
+  void check_reset_outputs();
+  void check_window(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder);
+  void note_progress() { last_progress_ = cycle_; }
+  void check_watchdog(const char* what);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vkuf_top> top_;
+  std::unique_ptr<kuf::Model> model_;
+  Rng rng_;
+  uint64_t cycle_ = 0;
+  uint64_t reset_end_cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t watchdog_ = 200000;
+  bool in_reset_ = false;
+  int reset_cycles_ = 0;
+
+  // Input driver
+  std::deque<Beat> in_queue_;
+  bool in_valid_ = false;
+  Beat in_beat_;
+  bool in_packet_open_ = false;
+  double gaps_ = 0.0;
+
+  // Output monitor
+  double backpressure_ = 0.0;
+  bool hold_ = false;
+  bool out_open_ = false;
+  OutRecord out_rec_;
+
+  // AXI4-Lite state
+  struct LiteOp {
+    bool active = false;
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    bool addr_done = false;
+    bool data_done = false;
+    bool resp_done = false;
+    int addr_delay = 0;
+    int data_delay = 0;
+    uint32_t result = 0;
+  } lite_;
+
+  // Timing of rounds and records for latency
+  std::map<std::pair<int, uint32_t>, uint64_t> in_cycle_;
+  std::map<std::tuple<int, int, uint32_t>, uint64_t> out_cycle_;
+
+  // Harness frames from the output masks, per stream and Pauli (0 X, 1 Z)
+  std::vector<uint8_t> frames_[kuf::kStreams][2];
+  std::set<std::pair<int, uint32_t>> run_starts_;
+  std::vector<RunCheck> runs_;
+};
+
+}  // namespace tb
+
+#endif

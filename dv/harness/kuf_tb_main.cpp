@@ -1,0 +1,706 @@
+// Top-level test cases: reads dv/tests/cases files and runs their steps
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "kuf_regs.h"
+#include "kuf_tb.h"
+
+namespace {
+
+using tb::Failure;
+using tb::Harness;
+
+struct Step {
+  int line = 0;
+  std::string name;
+  std::map<std::string, std::string> args;
+  std::vector<std::string> words;
+};
+
+struct StreamState {
+  tb::StreamSource source;
+  bool run_open = false;
+  bool run_clean = true;
+  uint32_t run_first_seq = 0;
+  std::vector<std::pair<bool, int>> pending_errors;
+};
+
+class CaseRunner {
+ public:
+  CaseRunner(const std::string& path, int argc, char** argv);
+  int run();
+
+ private:
+  void execute(const Step& step);
+  std::string arg(const Step& step, const std::string& key, const std::string& fallback) const;
+  long number(const Step& step, const std::string& key, long fallback) const;
+  double real(const Step& step, const std::string& key, double fallback) const;
+  std::vector<int> list(const Step& step, const std::string& key,
+                        const std::vector<int>& fallback) const;
+
+  kuf::Config parse_config(const Step& step, const kuf::Config& base) const;
+  uint32_t config_word(const kuf::Config& config) const;
+  void write_config(const kuf::Config& config);
+  void maybe_switch_format();
+  kuf::RoundInput make_round(int stream, bool final, bool allfire);
+  void send_round(int stream, bool final, bool allfire, bool read_id_first);
+  void send_round_confirmed(int stream, bool final);
+  void start_run_bookkeeping(int stream, uint32_t seq);
+  void close_run(int stream, uint32_t final_seq, bool perfect);
+  void check_state();
+  void step_run(const Step& step);
+  void step_overflow(const Step& step);
+  void step_bad_packet(const Step& step);
+  void step_bad_config(const Step& step);
+  void step_irq();
+  void step_reset(const Step& step);
+  void expect(bool condition, const std::string& what) const;
+
+  std::string path_;
+  std::vector<Step> steps_;
+  uint64_t seed_ = 1;
+  std::unique_ptr<Harness> tb_;
+  kuf::Config active_;
+  kuf::Config pending_;
+  bool has_pending_ = false;
+  bool config_dirty_ = false;
+  bool stagger_rule_ = false;
+  tb::NoiseParams noise_;
+  StreamState streams_[kuf::kStreams];
+  std::vector<std::string> required_cover_;
+  uint64_t drain_limit_ = 3000000;
+  uint32_t last_overflow_ = 0;
+  int current_line_ = 0;
+  std::vector<std::string> deferred_;
+};
+
+CaseRunner::CaseRunner(const std::string& path, int argc, char** argv) : path_(path) {
+  std::ifstream in(path);
+  if (!in) throw Failure("cannot open case file " + path);
+  std::string line;
+  int number_of_line = 0;
+  while (std::getline(in, line)) {
+    ++number_of_line;
+    const size_t hash = line.find('#');
+    if (hash != std::string::npos) line.resize(hash);
+    std::istringstream tokens(line);
+    Step step;
+    step.line = number_of_line;
+    if (!(tokens >> step.name)) continue;
+    std::string token;
+    while (tokens >> token) {
+      const size_t eq = token.find('=');
+      if (eq == std::string::npos) {
+        step.words.push_back(token);
+      } else {
+        step.args[token.substr(0, eq)] = token.substr(eq + 1);
+      }
+    }
+    if (step.name == "seed") {
+      if (step.words.size() != 1) throw Failure(path + ": seed needs one value");
+      seed_ = std::stoull(step.words[0]);
+      continue;
+    }
+    steps_.push_back(step);
+  }
+  tb_ = std::make_unique<Harness>(seed_, argc, argv);
+}
+
+std::string CaseRunner::arg(const Step& step, const std::string& key,
+                            const std::string& fallback) const {
+  auto it = step.args.find(key);
+  return it == step.args.end() ? fallback : it->second;
+}
+
+long CaseRunner::number(const Step& step, const std::string& key, long fallback) const {
+  auto it = step.args.find(key);
+  return it == step.args.end() ? fallback : std::stol(it->second, nullptr, 0);
+}
+
+double CaseRunner::real(const Step& step, const std::string& key, double fallback) const {
+  auto it = step.args.find(key);
+  return it == step.args.end() ? fallback : std::stod(it->second);
+}
+
+std::vector<int> CaseRunner::list(const Step& step, const std::string& key,
+                                  const std::vector<int>& fallback) const {
+  auto it = step.args.find(key);
+  if (it == step.args.end()) return fallback;
+  std::vector<int> values;
+  std::istringstream in(it->second);
+  std::string item;
+  while (std::getline(in, item, ',')) values.push_back(std::stoi(item));
+  return values;
+}
+
+void CaseRunner::expect(bool condition, const std::string& what) const {
+  if (!condition) throw Failure(what);
+}
+
+kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) const {
+  kuf::Config config = base;
+  config.distance = static_cast<int>(number(step, "dist", base.distance));
+  config.window = static_cast<int>(number(step, "win", base.window));
+  const std::string basis = arg(step, "basis", "");
+  if (basis == "x") config.basis = kuf::Basis::X;
+  if (basis == "z") config.basis = kuf::Basis::Z;
+  if (basis == "both") config.basis = kuf::Basis::Both;
+  config.code_capacity = number(step, "codecap", base.code_capacity) != 0;
+  config.erasure = number(step, "erasure", base.erasure) != 0;
+  config.streams = static_cast<int>(number(step, "streams", base.streams));
+  config.logical_output = number(step, "logical", base.logical_output) != 0;
+  return config;
+}
+
+uint32_t CaseRunner::config_word(const kuf::Config& config) const {
+  return KUF_CFG_VALUE(config.distance, config.window, static_cast<unsigned>(config.basis),
+                       config.code_capacity, config.erasure, config.streams,
+                       config.logical_output);
+}
+
+void CaseRunner::write_config(const kuf::Config& config) {
+  tb_->wait_input_idle();
+  const uint32_t before = tb_->read(KUF_REG_STATUS);
+  tb_->write(KUF_REG_CONFIG, config_word(config));
+  expect(tb_->model().write_config(config), "the model refuses a set the case calls valid");
+  const uint32_t status = tb_->read(KUF_REG_STATUS);
+  expect(!(status & KUF_ST_BAD_CONFIG) || (before & KUF_ST_BAD_CONFIG),
+         "valid CONFIG write raised BAD_CONFIG, value " + std::to_string(config_word(config)));
+  expect(tb_->read(KUF_REG_CONFIG) == config_word(config), "CONFIG does not read back the set");
+  if (!config.same_format(active_)) {
+    pending_ = config;
+    has_pending_ = true;
+    expect((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0 || !has_pending_,
+           "STATUS.PENDING is low after a format change was written");
+  } else {
+    const uint32_t keep_period = active_.round_period;
+    active_ = config;
+    active_.round_period = keep_period;
+    has_pending_ = false;
+    expect((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) == 0,
+           "STATUS.PENDING is high after a set without format change");
+    expect(tb_->read(KUF_REG_ACTIVE) == config_word(active_),
+           "ACTIVE does not show an in-place update");
+  }
+  for (StreamState& stream : streams_) {
+    if (stream.run_open) config_dirty_ = true;
+  }
+}
+
+void CaseRunner::maybe_switch_format() {
+  if (!has_pending_) return;
+  for (const StreamState& stream : streams_) {
+    if (stream.run_open) return;
+  }
+  const uint32_t period = active_.round_period;
+  active_ = pending_;
+  active_.round_period = period;
+  has_pending_ = false;
+  tb_->cover["format_switch"]++;
+}
+
+kuf::RoundInput CaseRunner::make_round(int stream, bool final, bool allfire) {
+  StreamState& state = streams_[stream];
+  for (const auto& error : state.pending_errors) state.source.inject(error.first, error.second);
+  state.pending_errors.clear();
+  if (allfire) return state.source.all_fire_round(final);
+  return state.source.next_round(tb_->rng(), noise_, final, final);
+}
+
+void CaseRunner::start_run_bookkeeping(int stream, uint32_t seq) {
+  StreamState& state = streams_[stream];
+  state.run_open = true;
+  state.run_clean = true;
+  state.run_first_seq = seq;
+  config_dirty_ = false;
+  tb_->note_run_start(stream, seq);
+}
+
+void CaseRunner::close_run(int stream, uint32_t final_seq, bool perfect) {
+  StreamState& state = streams_[stream];
+  state.run_open = false;
+  if (!state.run_clean || !perfect || config_dirty_) return;
+  Harness::RunCheck check;
+  check.stream = stream;
+  check.first_seq = state.run_first_seq;
+  check.final_seq = final_seq;
+  check.distance = state.source.distance();
+  check.x_errors = state.source.x_errors();
+  check.z_errors = state.source.z_errors();
+  check.check_x = active_.basis != kuf::Basis::Z;
+  check.check_z = active_.basis != kuf::Basis::X;
+  tb_->expect_run(check);
+}
+
+// Reads STAGGER once the first round of a run is buffered and hands k to the model
+static int stagger_of(Harness& tb, int stream) {
+  tb.idle(64);
+  return static_cast<int>(KUF_STAGGER_K(tb.read(KUF_REG_STAGGER), stream));
+}
+
+void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_first) {
+  StreamState& state = streams_[stream];
+  const bool start = !state.run_open;
+  if (start) {
+    maybe_switch_format();
+    state.source.start_run(active_.distance, active_.erasure);
+  }
+  const kuf::RoundInput round = make_round(stream, final, allfire);
+  const uint32_t seq = tb_->model().next_seq(stream);
+  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, active_.erasure), final,
+                      seq);
+  if (read_id_first) {
+    expect(tb_->read(KUF_REG_ID, true) == KUF_ID_VALUE,
+           "ID read in the first cycle after reset returns a wrong value");
+  }
+  if (start) {
+    tb_->wait_input_idle();
+    const uint64_t sent = tb_->cycles_since_reset();
+    const int k = stagger_of(*tb_, stream);
+    const int half = active_.window / 2;
+    expect(k >= 0 && k < half, "STAGGER k " + std::to_string(k) + " of stream " +
+                                   std::to_string(stream) + " is not below W/2");
+    if (stagger_rule_) {
+      // Rule of the specification against the shared round count
+      bool match = false;
+      for (uint64_t t = sent > 2 ? sent - 2 : 0; t <= sent + 64 && !match; ++t) {
+        const int g = static_cast<int>((t / active_.round_period) % half);
+        const int offset = stream * active_.window / 8;
+        const int want = ((g - offset) % half + half) % half;
+        match = want == k;
+      }
+      // Recorded and reported at the end, so the rest of the case still runs
+      if (!match) {
+        deferred_.push_back("STAGGER k " + std::to_string(k) + " of stream " +
+                            std::to_string(stream) + " (W " + std::to_string(active_.window) +
+                            ", period " + std::to_string(active_.round_period) +
+                            ") does not follow the shared round count, first round sent " +
+                            std::to_string(sent) + " cycles after reset");
+      }
+    }
+    tb_->cover[k > 0 ? "staggered_first" : "unstaggered_first"]++;
+    tb_->model().force_stagger(stream, k);
+    start_run_bookkeeping(stream, seq);
+  }
+  tb_->model().push_round(stream, round);
+  expect(tb_->model().config().distance == active_.distance,
+         "harness and model disagree on the active distance");
+  if (final) close_run(stream, seq, !allfire);
+}
+
+void CaseRunner::send_round_confirmed(int stream, bool final) {
+  StreamState& state = streams_[stream];
+  const bool start = !state.run_open;
+  if (start) {
+    maybe_switch_format();
+    state.source.start_run(active_.distance, active_.erasure);
+  }
+  const kuf::RoundInput round = make_round(stream, final, false);
+  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, active_.erasure), final,
+                      -1);
+  tb_->wait_input_idle();
+  tb_->idle(300);
+  const uint32_t overflow = tb_->read(KUF_REG_DROP_OVF);
+  if (overflow != last_overflow_) {
+    expect(overflow == last_overflow_ + 1, "DROP_OVF moved by more than one for one round");
+    last_overflow_ = overflow;
+    tb_->cover["drop_overflow"]++;
+    tb_->model().drop_round(stream, kuf::DropCause::Overflow, final);
+    state.run_clean = false;
+    if (final) {
+      tb_->cover["dropped_final"]++;
+      state.run_open = false;
+    }
+    return;
+  }
+  const uint32_t seq = tb_->model().next_seq(stream);
+  if (start) {
+    const int k = stagger_of(*tb_, stream);
+    tb_->model().force_stagger(stream, k);
+    start_run_bookkeeping(stream, seq);
+  }
+  tb_->model().push_round(stream, round);
+  if (final) close_run(stream, seq, true);
+}
+
+void CaseRunner::step_run(const Step& step) {
+  const std::vector<int> streams = list(step, "streams", {0});
+  const std::vector<int> starts = list(step, "starts", std::vector<int>(streams.size(), 0));
+  expect(starts.size() == streams.size(), "starts must name one slot per stream");
+  const int rounds = static_cast<int>(number(step, "rounds", 1));
+  const bool final = number(step, "final", 1) != 0;
+  const long spacing = number(step, "spacing", 0);
+  const int allfire = static_cast<int>(number(step, "allfire", -1));
+  const bool read_id = number(step, "first_cycle_read", 0) != 0;
+  int last_slot = 0;
+  for (size_t i = 0; i < streams.size(); ++i) last_slot = std::max(last_slot, starts[i] + rounds);
+  const uint64_t begin = tb_->cycle();
+  bool first_packet = true;
+  for (int slot = 0; slot < last_slot; ++slot) {
+    if (spacing > 0) {
+      while (tb_->cycle() < begin + static_cast<uint64_t>(slot) * spacing) tb_->tick();
+    }
+    for (size_t i = 0; i < streams.size(); ++i) {
+      const int index = slot - starts[i];
+      if (index < 0 || index >= rounds) continue;
+      const bool last = final && index == rounds - 1;
+      send_round(streams[i], last, index == allfire, read_id && first_packet);
+      first_packet = false;
+    }
+  }
+}
+
+void CaseRunner::step_overflow(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  const int extra = static_cast<int>(number(step, "extra", 4));
+  const int final_every = static_cast<int>(number(step, "final_every", 0));
+  const int limit = static_cast<int>(number(step, "limit", 200));
+  tb_->wait_input_idle();
+  tb_->hold_output(true);
+  last_overflow_ = tb_->read(KUF_REG_DROP_OVF);
+  const uint32_t start = last_overflow_;
+  int sent = 0;
+  while (last_overflow_ == start) {
+    expect(sent < limit, "no overflow after " + std::to_string(limit) + " rounds with the output held");
+    send_round_confirmed(stream, false);
+    ++sent;
+  }
+  for (int i = 0; i < extra; ++i) {
+    const bool final = final_every > 0 && i % final_every == final_every - 1;
+    send_round_confirmed(stream, final);
+  }
+  expect((tb_->read(KUF_REG_STATUS) & KUF_ST_OVERFLOW) != 0, "STATUS.OVERFLOW is not set");
+  std::printf("  overflow after %d rounds held\n", sent);
+
+  // Let the buffer drain, or the next rounds would be dropped as well
+  tb_->hold_output(false);
+  tb_->drain(drain_limit_);
+}
+
+void CaseRunner::step_bad_packet(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  const std::string kind = arg(step, "kind", "short");
+  const bool final = number(step, "final", 0) != 0;
+  tb::Code code(active_.distance);
+  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(active_.erasure)));
+  for (uint64_t& word : words) word = tb_->rng().next();
+  int tid = stream;
+  if (kind == "short") words.pop_back();
+  else if (kind == "long") words.push_back(tb_->rng().next());
+  else if (kind == "stream") tid = active_.streams + static_cast<int>(number(step, "above", 0));
+  else throw Failure("unknown bad packet kind " + kind);
+  if (words.empty()) words.push_back(0);
+  const uint32_t before = tb_->read(KUF_REG_DROP_FRAME);
+  tb_->enqueue_packet(tid, words, final, -1);
+  tb_->wait_input_idle();
+  tb_->idle(100);
+  expect(tb_->read(KUF_REG_DROP_FRAME) == before + 1,
+         "DROP_FRAME did not count a " + kind + " packet");
+  expect((tb_->read(KUF_REG_STATUS) & KUF_ST_FRAMING) != 0, "STATUS.FRAMING is not set");
+  tb_->cover["drop_framing"]++;
+  tb_->model().drop_round(tid, kuf::DropCause::Framing, final);
+  if (tid < kuf::kStreams) {
+    streams_[tid].run_clean = false;
+    if (final) {
+      tb_->cover["dropped_final"]++;
+      streams_[tid].run_open = false;
+    }
+  }
+}
+
+void CaseRunner::step_bad_config(const Step& step) {
+  const uint32_t value = static_cast<uint32_t>(number(step, "value", 0));
+  tb_->wait_input_idle();
+  tb_->write(KUF_REG_STATUS, KUF_ST_BAD_CONFIG);
+  expect((tb_->read(KUF_REG_STATUS) & KUF_ST_BAD_CONFIG) == 0, "BAD_CONFIG does not clear");
+  const uint32_t config_before = tb_->read(KUF_REG_CONFIG);
+  const uint32_t active_before = tb_->read(KUF_REG_ACTIVE);
+  const uint32_t pending_before = tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING;
+  tb_->write(KUF_REG_CONFIG, value);
+  const uint32_t status = tb_->read(KUF_REG_STATUS);
+  char text[64];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  expect((status & KUF_ST_BAD_CONFIG) != 0, std::string("CONFIG ") + text + " was not refused");
+  expect(tb_->read(KUF_REG_CONFIG) == config_before,
+         std::string("refused CONFIG ") + text + " changed CONFIG");
+  expect(tb_->read(KUF_REG_ACTIVE) == active_before,
+         std::string("refused CONFIG ") + text + " changed ACTIVE");
+  expect((status & KUF_ST_PENDING) == pending_before,
+         std::string("refused CONFIG ") + text + " changed STATUS.PENDING");
+
+  // The model must refuse it as well where its fields can hold the value
+  const unsigned basis = (value & KUF_CFG_BASIS_MASK) >> KUF_CFG_BASIS_SHIFT;
+  if (basis < 3) {
+    kuf::Config config;
+    config.distance = static_cast<int>(value & KUF_CFG_DIST_MASK);
+    config.window = static_cast<int>((value & KUF_CFG_WIN_MASK) >> KUF_CFG_WIN_SHIFT);
+    config.basis = static_cast<kuf::Basis>(basis);
+    config.streams = static_cast<int>((value & KUF_CFG_STREAMS_MASK) >> KUF_CFG_STREAMS_SHIFT) + 1;
+    expect(!tb_->model().write_config(config),
+           std::string("the model accepts CONFIG ") + text + " that the case calls invalid");
+  }
+  tb_->cover["bad_config"]++;
+}
+
+void CaseRunner::step_irq() {
+  // Masked flag drives irq, W1C clears it, an unmasked flag does not
+  tb_->write(KUF_REG_STATUS, KUF_ST_STICKY_MASK);
+  tb_->write(KUF_REG_IRQ_MASK, 0);
+  tb_->write(KUF_REG_CONFIG, KUF_CFG_VALUE(4, 8, 0, 0, 0, 1, 0));
+  tb_->idle(3);
+  expect(!tb_->irq(), "irq is high with IRQ_MASK 0");
+  tb_->write(KUF_REG_IRQ_MASK, KUF_ST_BAD_CONFIG);
+  tb_->idle(3);
+  expect(tb_->irq(), "irq is low with BAD_CONFIG set and unmasked");
+  expect(tb_->read(KUF_REG_IRQ_MASK) == KUF_ST_BAD_CONFIG, "IRQ_MASK does not read back");
+  tb_->write(KUF_REG_STATUS, KUF_ST_BAD_CONFIG);
+  tb_->idle(3);
+  expect(!tb_->irq(), "irq stays high after the flag was cleared");
+  tb_->write(KUF_REG_IRQ_MASK, 0);
+  tb_->cover["irq"]++;
+}
+
+void CaseRunner::step_reset(const Step& step) {
+  const int cycles = static_cast<int>(number(step, "cycles", 4));
+  tb_->reset_block(cycles, true);
+  tb_->new_model(kuf::Config());
+  active_ = kuf::Config();
+  has_pending_ = false;
+  config_dirty_ = false;
+  last_overflow_ = 0;
+  for (StreamState& stream : streams_) {
+    stream.run_open = false;
+    stream.run_clean = true;
+  }
+}
+
+void CaseRunner::check_state() {
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  kuf::Model& model = tb_->model();
+
+  // Frames and observables
+  for (int stream = 0; stream < kuf::kStreams; ++stream) {
+    for (int pauli = 0; pauli < 2; ++pauli) {
+      const std::vector<uint8_t>& want =
+          model.frame(stream, pauli == 0 ? kuf::Basis::X : kuf::Basis::Z);
+      for (uint32_t word = 0; word < KUF_FRAME_WORDS; ++word) {
+        tb_->write(KUF_REG_FRAME_SEL, (word << KUF_FSEL_WORD_SHIFT) |
+                                          (pauli ? KUF_FSEL_PAULI_Z : 0u) |
+                                          (static_cast<uint32_t>(stream) << KUF_FSEL_STREAM_SHIFT));
+        const uint32_t seen = tb_->read(KUF_REG_FRAME_DATA);
+        uint32_t expected = 0;
+        for (uint32_t bit = 0; bit < 32; ++bit) {
+          const size_t q = word * 32 + bit;
+          if (q < want.size() && want[q]) expected |= 1u << bit;
+        }
+        if (seen != expected) {
+          char text[160];
+          std::snprintf(text, sizeof text,
+                        "%s frame of stream %d word %u: expected 0x%08x, seen 0x%08x",
+                        pauli ? "Z" : "X", stream, word, expected, seen);
+          throw Failure(text);
+        }
+      }
+    }
+  }
+  uint32_t observables = 0;
+  for (int stream = 0; stream < kuf::kStreams; ++stream) {
+    if (model.observable(stream, kuf::Basis::X)) observables |= KUF_OBS_X(stream);
+    if (model.observable(stream, kuf::Basis::Z)) observables |= KUF_OBS_Z(stream);
+  }
+  const uint32_t seen_obs = tb_->read(KUF_REG_OBSERVABLES);
+  expect(seen_obs == observables, "OBSERVABLES " + std::to_string(seen_obs) + ", expected " +
+                                      std::to_string(observables));
+
+  // Counters
+  uint64_t clusters = 0;
+  uint64_t steps = 0;
+  for (const kuf::WindowStats& stat : model.window_stats()) {
+    clusters += static_cast<uint64_t>(stat.clusters);
+    steps += static_cast<uint64_t>(stat.growth_steps);
+  }
+  const uint32_t windows = tb_->read(KUF_REG_WINDOWS);
+  expect(windows == model.window_stats().size(),
+         "WINDOWS " + std::to_string(windows) + ", expected " +
+             std::to_string(model.window_stats().size()));
+  const uint32_t seen_clusters = tb_->read(KUF_REG_CLUSTERS);
+  expect(seen_clusters == clusters, "CLUSTERS " + std::to_string(seen_clusters) +
+                                        ", expected " + std::to_string(clusters));
+  const uint32_t seen_steps = tb_->read(KUF_REG_GROW_STEPS);
+  expect(seen_steps == steps, "GROW_STEPS " + std::to_string(seen_steps) + ", expected " +
+                                  std::to_string(steps));
+  const uint32_t ovf = tb_->read(KUF_REG_DROP_OVF);
+  expect(ovf == model.dropped(kuf::DropCause::Overflow),
+         "DROP_OVF " + std::to_string(ovf) + ", expected " +
+             std::to_string(model.dropped(kuf::DropCause::Overflow)));
+  const uint32_t frame_drops = tb_->read(KUF_REG_DROP_FRAME);
+  expect(frame_drops == model.dropped(kuf::DropCause::Framing),
+         "DROP_FRAME " + std::to_string(frame_drops) + ", expected " +
+             std::to_string(model.dropped(kuf::DropCause::Framing)));
+  if (windows > 0) {
+    const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
+    expect(tb_->read(KUF_REG_WORST_CYC) > 0, "WORST_CYC is 0 after decoded windows");
+    expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
+  }
+  expect(tb_->read(KUF_REG_ACTIVE) == config_word(active_), "ACTIVE differs from the expected epoch");
+  expect(((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0) == has_pending_,
+         "STATUS.PENDING differs from the expected state");
+}
+
+void CaseRunner::execute(const Step& step) {
+  const std::string& name = step.name;
+  if (name == "watchdog") {
+    tb_->set_watchdog(static_cast<uint64_t>(number(step, "cycles", 200000)));
+  } else if (name == "drain_limit") {
+    drain_limit_ = static_cast<uint64_t>(number(step, "cycles", 3000000));
+  } else if (name == "cover") {
+    for (const std::string& word : step.words) required_cover_.push_back(word);
+  } else if (name == "stagger_rule") {
+    stagger_rule_ = true;
+  } else if (name == "config") {
+    write_config(parse_config(step, has_pending_ ? pending_ : active_));
+  } else if (name == "period") {
+    const uint32_t period = static_cast<uint32_t>(number(step, "cycles", 575));
+    tb_->write(KUF_REG_ROUND_PERIOD, period);
+    expect(tb_->read(KUF_REG_ROUND_PERIOD) == period, "ROUND_PERIOD does not read back");
+    active_.round_period = period;
+  } else if (name == "noise") {
+    noise_.data = real(step, "data", 0.0);
+    noise_.meas = real(step, "meas", 0.0);
+    noise_.erase = real(step, "erase", 0.0);
+  } else if (name == "gaps") {
+    tb_->set_gaps(real(step, "p", 0.0));
+  } else if (name == "backpressure") {
+    tb_->set_backpressure(real(step, "p", 0.0));
+  } else if (name == "hold") {
+    tb_->wait_input_idle();
+    tb_->hold_output(true);
+  } else if (name == "release") {
+    tb_->hold_output(false);
+  } else if (name == "idle") {
+    tb_->idle(static_cast<int>(number(step, "cycles", 100)));
+  } else if (name == "run") {
+    step_run(step);
+  } else if (name == "overflow") {
+    step_overflow(step);
+  } else if (name == "bad_packet") {
+    step_bad_packet(step);
+  } else if (name == "bad_config") {
+    step_bad_config(step);
+  } else if (name == "irq") {
+    step_irq();
+  } else if (name == "reset") {
+    step_reset(step);
+  } else if (name == "check") {
+    check_state();
+  } else if (name == "check_regs") {
+    expect(tb_->read(KUF_REG_ID) == KUF_ID_VALUE, "ID differs");
+    expect(tb_->read(KUF_REG_VERSION) == KUF_VERSION_VALUE, "VERSION differs");
+    expect(tb_->read(KUF_REG_CONFIG) == KUF_CONFIG_RESET, "CONFIG is not at its reset value");
+    expect(tb_->read(KUF_REG_ACTIVE) == KUF_CONFIG_RESET, "ACTIVE is not at its reset value");
+    expect(tb_->read(KUF_REG_ROUND_PERIOD) == KUF_ROUND_PERIOD_RESET,
+           "ROUND_PERIOD is not at its reset value");
+    expect(tb_->read(KUF_REG_STATUS) == 0, "STATUS is not 0 after reset");
+    expect(tb_->read(KUF_REG_IRQ_MASK) == 0, "IRQ_MASK is not 0 after reset");
+    expect(tb_->read(KUF_REG_OBSERVABLES) == 0, "OBSERVABLES is not 0 after reset");
+    expect(tb_->read(KUF_REG_STAGGER) == 0, "STAGGER is not 0 after reset");
+    expect(tb_->read(KUF_REG_WINDOWS) == 0, "WINDOWS is not 0 after reset");
+    expect(tb_->read(KUF_REG_DROP_OVF) == 0, "DROP_OVF is not 0 after reset");
+    expect(tb_->read(KUF_REG_DROP_FRAME) == 0, "DROP_FRAME is not 0 after reset");
+    expect(tb_->read(0x0fc) == 0, "an unmapped address does not read 0");
+  } else if (name == "expect_pending") {
+    const bool want = number(step, "value", 1) != 0;
+    expect(((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0) == want,
+           "STATUS.PENDING differs from the case");
+    expect(has_pending_ == want, "the case and the harness disagree on a pending set");
+  } else if (name == "error") {
+    // Applied before the next round; a new run starts from no error
+    const int stream = static_cast<int>(number(step, "stream", 0));
+    streams_[stream].pending_errors.push_back(
+        {arg(step, "pauli", "z") == "x", static_cast<int>(number(step, "qubit", 0))});
+  } else if (name == "partial") {
+    // Opening beats of a packet that a reset will cut
+    const int beats = static_cast<int>(number(step, "beats", 1));
+    tb_->wait_input_idle();
+    std::vector<uint64_t> words;
+    for (int i = 0; i <= beats; ++i) words.push_back(tb_->rng().next());
+    tb_->enqueue_packet(static_cast<int>(number(step, "stream", 0)), words, false, -1);
+    tb_->send_partial(beats);
+  } else if (name == "expect_observables") {
+    tb_->wait_input_idle();
+    tb_->drain(drain_limit_);
+    const uint32_t want = static_cast<uint32_t>(number(step, "value", 0));
+    const uint32_t seen = tb_->read(KUF_REG_OBSERVABLES);
+    expect(seen == want, "OBSERVABLES " + std::to_string(seen) + ", the case expects " +
+                             std::to_string(want));
+  } else if (name == "latency") {
+    tb_->compute_latency();
+    tb_->latency.report("latency");
+  } else {
+    throw Failure("unknown step " + name);
+  }
+}
+
+int CaseRunner::run() {
+  std::printf("case %s seed %llu\n", path_.c_str(), static_cast<unsigned long long>(seed_));
+  try {
+    tb_->reset_block(8, false);
+    for (const Step& step : steps_) {
+      current_line_ = step.line;
+      execute(step);
+    }
+    tb_->wait_input_idle();
+    tb_->drain(drain_limit_);
+    for (const std::string& text : deferred_) std::printf("  %s\n", text.c_str());
+    if (!deferred_.empty()) throw Failure(std::to_string(deferred_.size()) + " deferred failures");
+    for (const std::string& name : required_cover_) {
+      if (!tb_->cover.count(name)) throw Failure("cover point " + name + " was not hit");
+    }
+  } catch (const std::exception& error) {
+    std::printf("FAIL %s (seed %llu, step at line %d, cycle %llu): %s\n", path_.c_str(),
+                static_cast<unsigned long long>(seed_), current_line_,
+                static_cast<unsigned long long>(tb_->cycle()), error.what());
+    return 1;
+  }
+  std::printf("  cover:");
+  for (const auto& item : tb_->cover) {
+    std::printf(" %s=%llu", item.first.c_str(), static_cast<unsigned long long>(item.second));
+  }
+  std::printf("\n  %llu records and %llu windows checked, %d runs with a clean residual, %llu cycles\n",
+              static_cast<unsigned long long>(tb_->records_checked),
+              static_cast<unsigned long long>(tb_->windows_checked), tb_->runs_checked,
+              static_cast<unsigned long long>(tb_->cycle()));
+  std::printf("PASS %s\n", path_.c_str());
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> cases;
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] != '+') cases.push_back(argv[i]);
+  }
+  if (cases.empty()) {
+    std::fprintf(stderr, "usage: %s CASE_FILE...\n", argv[0]);
+    return 2;
+  }
+  int failures = 0;
+  for (const std::string& path : cases) {
+    try {
+      CaseRunner runner(path, argc, argv);
+      failures += runner.run();
+    } catch (const std::exception& error) {
+      std::printf("FAIL %s: %s\n", path.c_str(), error.what());
+      ++failures;
+    }
+  }
+  std::printf("%s: %d of %zu cases failed\n", failures ? "FAIL" : "PASS", failures, cases.size());
+  return failures ? 1 : 0;
+}

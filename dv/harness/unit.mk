@@ -1,0 +1,96 @@
+# Top-level harness around kuf_top
+
+HARNESS_BUILD := $(BUILD)/harness
+HARNESS_BIN   := $(HARNESS_BUILD)/obj/Vkuf_top_tb
+HARNESS_SLICES3_BIN := $(HARNESS_BUILD)/obj_slices3/Vkuf_top_tb
+HARNESS_CASES := dv/tests/cases
+
+# Model library sources without the model's own mains
+HARNESS_MODEL_SRC := $(filter-out dv/model/test_% dv/model/kuf_model_run.cpp,$(wildcard dv/model/*.cpp))
+HARNESS_SRC := dv/harness/kuf_tb.cpp dv/harness/kuf_tb_main.cpp $(HARNESS_MODEL_SRC)
+
+HARNESS_RTL_DEPS := rtl/kuf_top.f rtl/checkers.f rtl/waivers.vlt \
+                    $(wildcard rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
+HARNESS_C_DEPS := $(HARNESS_SRC) dv/harness/kuf_tb.h dv/model/kuf_model.h sw/kuf_regs.h
+
+# Random initial state of every register and memory without reset. The
+# generated model is large, so it is split into many files at a low
+# optimisation level, and it is only generated again when the RTL changes.
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+HARNESS_VFLAGS := --cc --exe --output-groups 48 --assert \
+                  --x-assign unique --x-initial unique \
+                  -Wno-fatal -Wno-lint -Wno-style -Irtl/include rtl/waivers.vlt \
+                  -f rtl/kuf_top.f -f rtl/checkers.f --top-module kuf_top \
+                  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw" \
+                  -o Vkuf_top_tb $(addprefix $(ROOT)/,$(HARNESS_SRC))
+
+$(HARNESS_BUILD)/obj/.generated: $(HARNESS_RTL_DEPS)
+	@mkdir -p $(HARNESS_BUILD)
+	$(VERILATOR) $(HARNESS_VFLAGS) --Mdir $(HARNESS_BUILD)/obj
+	@touch $@
+
+$(HARNESS_BUILD)/obj_slices3/.generated: $(HARNESS_RTL_DEPS)
+	@mkdir -p $(HARNESS_BUILD)
+	$(VERILATOR) $(HARNESS_VFLAGS) -GLINK_SLICES=3 --Mdir $(HARNESS_BUILD)/obj_slices3
+	@touch $@
+
+# The generated makefile does not track the harness headers, so the few
+# harness objects are always compiled again.
+$(HARNESS_BIN): $(HARNESS_BUILD)/obj/.generated $(HARNESS_C_DEPS)
+	rm -f $(HARNESS_BUILD)/obj/kuf_*.o
+	$(MAKE) -C $(HARNESS_BUILD)/obj -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
+
+$(HARNESS_SLICES3_BIN): $(HARNESS_BUILD)/obj_slices3/.generated $(HARNESS_C_DEPS)
+	rm -f $(HARNESS_BUILD)/obj_slices3/kuf_*.o
+	$(MAKE) -C $(HARNESS_BUILD)/obj_slices3 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
+
+HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top-traffic \
+                 test-top-reset test-top-config test-top-corners test-top-overflow \
+                 test-top-review-writeback test-top-review-config test-top-review-stagger \
+                 test-top-review-frames
+
+.PHONY: harness $(HARNESS_TESTS) test-top-slices3
+harness: $(HARNESS_BIN)
+
+test-top-smoke: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/smoke.txt
+
+test-top-dist-small: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(addprefix $(HARNESS_CASES)/,dist_03.txt dist_05.txt dist_07.txt dist_09.txt)
+
+test-top-dist-large: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(addprefix $(HARNESS_CASES)/,dist_11.txt dist_13.txt dist_15.txt dist_17.txt)
+
+test-top-traffic: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/traffic.txt
+
+test-top-reset: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/reset.txt
+
+test-top-config: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/config.txt
+
+test-top-corners: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/corners.txt
+
+test-top-overflow: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/overflow.txt $(HARNESS_CASES)/endmark.txt
+
+test-top-review-writeback: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/review_writeback.txt
+
+test-top-review-config: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/review_config.txt
+
+test-top-review-stagger: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/review_stagger.txt
+
+test-top-review-frames: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/review_frames.txt
+
+# Same seeds with three retiming slices per link, a second model build, so
+# it stays outside CI
+test-top-slices3: $(HARNESS_SLICES3_BIN)
+	$(HARNESS_SLICES3_BIN) $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt))
+
+TEST_TARGETS += $(HARNESS_TESTS)
