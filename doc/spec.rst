@@ -177,10 +177,12 @@ the state at the start of the step. With ``odd_v`` the odd flag of vertex
 * for every boundary edge ``e`` of ``v``, ``h_e' = h_e | odd_v``,
 * and ``bhalf_v' = bhalf_v | OR over e of (odd_v & h_e)``.
 
-After GROW the parity bit is 1 only at the roots of odd clusters, and busy is
-set at both ends of every edge that changed (at the vertex itself for a
-boundary edge). The growth-step count of a window is the number of GROW
-phases.
+After GROW the parity bit is 1 only at the roots of odd clusters. The busy
+bits after GROW are the tiles' own work list for the MERGE that follows and
+are not part of the specified state. They must mark enough vertices for that
+MERGE to reach the components above, which the tile meets by marking the
+growing vertex and the receiver of every far-half message. The growth-step
+count of a window is the number of GROW phases.
 
 For example two defects three qubits apart in one row of a 2D layer each
 grow one half in the first step, the facing halves meet in the second, and
