@@ -180,8 +180,8 @@ the state at the start of the step. With ``odd_v`` the odd flag of vertex
 After GROW the parity bit is 1 only at the roots of odd clusters. The busy
 bits after GROW are the tiles' own work list for the MERGE that follows and
 are not part of the specified state. They must mark enough vertices for that
-MERGE to reach the components above, which the tile meets by marking the
-growing vertex and the receiver of every far-half message. The growth-step
+MERGE to reach the components above. The tile's rule for them is given with
+the tile in the unit interfaces, and the tile models check it. The growth-step
 count of a window is the number of GROW phases.
 
 For example two defects three qubits apart in one row of a 2D layer each
