@@ -146,6 +146,10 @@ void test_hand_cases() {
   // A pair across qubit (1, 1)
   expect_mask("pair", single_layer(3, {8, 16}), 1, {{1, 1}}, {{0, 16, kPortNW}});
 
+  // Two defects with one vertex between them meet in the second step
+  expect_mask("two apart", single_layer(5, {0, 16}), 2, {{0, 1, 1, 1}},
+              {{0, 16, kPortNW}, {0, 8, kPortNE}});
+
   // Lone defects next to each boundary of d = 3
   expect_mask("left boundary", single_layer(3, {8}), 2, {{0, 0}}, {{0, 8, kPortNW}});
   expect_mask("right boundary", single_layer(3, {0}), 2, {{0, 2}}, {{0, 0, kPortSE}});
