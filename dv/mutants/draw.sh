@@ -4,6 +4,12 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+# draw.sh COUNT SEED draws the table anew; draw.sh --append COUNT SEED adds rows
+append=0
+if [ "${1:-}" = "--append" ]; then
+  append=1
+  shift
+fi
 count=${1:-30}
 seed=${2:-keelung}
 table=dv/mutants/table.tsv
@@ -63,13 +69,21 @@ mutate() {
   return 1
 }
 
-printf "id\tfile\tline\tkind\ttest\told\tnew\n" > "$table"
-id=0
+if [ "$append" = 1 ]; then
+  id=$(tail -n 1 "$table" | cut -f1 | tr -dc '0-9' | sed 's/^0*//')
+  id=${id:-0}
+else
+  printf "id\tfile\tline\tkind\ttest\told\tnew\n" > "$table"
+  id=0
+fi
+used=$(mktemp)
+tail -n +2 "$table" | cut -f2,3 > "$used"
 for kind in control data; do
   [ "$kind" = control ] && want=$((count / 2)) || want=$((count - count / 2))
   got=0
   while IFS=$'\t' read -r file line test k; do
     [ "$got" -lt "$want" ] || break
+    grep -q -x -F "$(printf '%s\t%s' "$file" "$line")" "$used" && continue
     text=$(sed -n "${line}p" "$file")
     if mutated=$(mutate "$text"); then
       id=$((id + 1))
@@ -79,5 +93,5 @@ for kind in control data; do
     fi
   done < <(grep -P "\t${kind}\$" "$candidates" | shuf --random-source=<(rand))
 done
-rm -f "$candidates"
+rm -f "$candidates" "$used"
 echo "drew $id mutants into $table"
