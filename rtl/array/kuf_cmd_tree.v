@@ -16,12 +16,12 @@ module kuf_cmd_tree #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire [VALID_W-1:0]       s_valid,
-    input  wire [DATA_W-1:0]        s_data,
-    input  wire [LANE_W-1:0]        s_lane,
+    input  wire [      VALID_W-1:0] s_valid,
+    input  wire [       DATA_W-1:0] s_data,
+    input  wire [       LANE_W-1:0] s_lane,
     output wire [COUNT*VALID_W-1:0] m_valid,
-    output wire [COUNT*DATA_W-1:0]  m_data,
-    output wire [LANE_W-1:0]        m_lane
+    output wire [ COUNT*DATA_W-1:0] m_data,
+    output wire [       LANE_W-1:0] m_lane
 );
 
   // Tree shape
@@ -60,7 +60,7 @@ module kuf_cmd_tree #(
   localparam NODES = node_offset(LEVELS + 1);
 
   wire [NODES*VALID_W-1:0] valid_bus;
-  wire [NODES*DATA_W-1:0] data_bus;
+  wire [ NODES*DATA_W-1:0] data_bus;
 
   genvar level;
   genvar node;
@@ -74,16 +74,16 @@ module kuf_cmd_tree #(
         localparam PARENT = node_offset(level + 1) + (node >> 2);
 
         wire [VALID_W-1:0] source_valid;
-        wire [DATA_W-1:0] source_data;
-        reg [VALID_W-1:0] valid_reg;
-        reg [DATA_W-1:0] data_reg;
+        wire [ DATA_W-1:0] source_data;
+        reg  [VALID_W-1:0] valid_reg;
+        reg  [ DATA_W-1:0] data_reg;
 
         if (level == LEVELS) begin : g_root
           assign source_valid = s_valid;
-          assign source_data = s_data;
+          assign source_data  = s_data;
         end else begin : g_inner
           assign source_valid = valid_bus[PARENT*VALID_W+:VALID_W];
-          assign source_data = data_bus[PARENT*DATA_W+:DATA_W];
+          assign source_data  = data_bus[PARENT*DATA_W+:DATA_W];
         end
 
         always @(posedge clk) begin

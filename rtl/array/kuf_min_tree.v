@@ -15,11 +15,11 @@ module kuf_min_tree #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-    input  wire [COUNT-1:0]       s_valid,
+    input  wire [      COUNT-1:0] s_valid,
     input  wire [COUNT*KEY_W-1:0] s_key,
     output wire                   m_valid,
-    output wire [KEY_W-1:0]       m_key,
-    output wire [INDEX_W-1:0]     m_index
+    output wire [      KEY_W-1:0] m_key,
+    output wire [    INDEX_W-1:0] m_index
 );
 
   // Tree shape
@@ -127,7 +127,7 @@ module kuf_min_tree #(
         end
 
         always @* begin
-          win_key = {KEY_W{1'b0}};
+          win_key  = {KEY_W{1'b0}};
           win_path = {PATH_W{1'b0}};
           for (self_index = 0; self_index < 4; self_index = self_index + 1) begin
             win_key = win_key | ({KEY_W{win[self_index]}} & child_key[self_index*KEY_W+:KEY_W]);
@@ -145,7 +145,7 @@ module kuf_min_tree #(
         end
 
         always @(posedge clk) begin
-          key_reg <= win_key;
+          key_reg  <= win_key;
           path_reg <= win_path;
         end
 
@@ -157,7 +157,7 @@ module kuf_min_tree #(
   endgenerate
 
   assign m_valid = valid_bus[TOTAL-1];
-  assign m_key = key_bus[(TOTAL-1)*KEY_W+:KEY_W];
+  assign m_key   = key_bus[(TOTAL-1)*KEY_W+:KEY_W];
 
   generate
     if (INDEX_W == PATH_W) begin : g_index_exact

@@ -18,7 +18,7 @@ module kuf_or_tree #(
     input  wire                   rst_n,
     input  wire [COUNT*WIDTH-1:0] s_leaf,
     input  wire [NODES*WIDTH-1:0] s_node,
-    output wire [WIDTH-1:0]       m_root
+    output wire [      WIDTH-1:0] m_root
 );
 
   // Tree shape
@@ -72,8 +72,8 @@ module kuf_or_tree #(
         localparam SELF = node_offset(level) + node;
 
         wire [4*WIDTH-1:0] child_bits;
-        wire [WIDTH-1:0] merged;
-        reg [WIDTH-1:0] value_reg;
+        wire [  WIDTH-1:0] merged;
+        reg  [  WIDTH-1:0] value_reg;
 
         // Gather children
         for (child = 0; child < 4; child = child + 1) begin : g_child

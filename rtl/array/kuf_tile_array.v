@@ -10,43 +10,43 @@
 `include "kuf_defs.vh"
 
 module kuf_tile_array #(
-    parameter ROWS        /* verilator public */ = `KUF_ROWS,
-    parameter SLOTS       /* verilator public */ = `KUF_SLOTS,
-    parameter LAYERS      /* verilator public */ = `KUF_LAYERS,
-    parameter LINK_SLICES /* verilator public */ = 0
+    parameter ROWS  /* verilator public */        = `KUF_ROWS,
+    parameter SLOTS  /* verilator public */       = `KUF_SLOTS,
+    parameter LAYERS  /* verilator public */      = `KUF_LAYERS,
+    parameter LINK_SLICES  /* verilator public */ = 0
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire [`KUF_DIST_W-1:0]                    cfg_distance,
-    input  wire [`KUF_LAYER_W-1:0]                   cfg_layers,
-    input  wire [`KUF_LAYER_W-1:0]                   cfg_commit_layers,
-    input  wire                                      cfg_final,
-    input  wire                                      cfg_time_edges,
-    input  wire                                      cmd_valid,
-    input  wire [`KUF_CMD_W-1:0]                     cmd_code,
-    input  wire                                      load_valid,
-    input  wire [`KUF_LAYER_W-1:0]                   load_layer,
-    input  wire [ROWS*SLOTS-1:0]                     load_defect,
-    input  wire [(ROWS-1)*(2*SLOTS+1)-1:0]           load_erasure,
-    input  wire                                      acc_valid,
-    input  wire [`KUF_ACC_OP_W-1:0]                  acc_op,
-    input  wire [`KUF_LAYER_W-1:0]                   acc_layer,
-    input  wire [`KUF_TILE_W-1:0]                    acc_tile,
-    output wire                                      acc_resp_valid,
-    output wire [`KUF_WORD_W-1:0]                    acc_resp_word,
-    output wire [`KUF_PORTS-1:0]                     acc_resp_far_half,
-    output wire [`KUF_PORTS-1:0]                     acc_resp_far_visited,
-    output wire [`KUF_PORTS-1:0]                     acc_resp_role_edge,
-    output wire [`KUF_PORTS-1:0]                     acc_resp_role_boundary,
-    input  wire                                      min_mode,
-    output wire                                      min_valid,
-    output wire [`KUF_LAYER_W-1:0]                   min_layer,
-    output wire [`KUF_TILE_W-1:0]                    min_tile,
-    output wire                                      token_valid,
-    output wire [`KUF_ID_W-1:0]                      token_root,
-    input  wire                                      token_ready,
-    output wire                                      cpl_active,
-    output wire                                      cpl_odd
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire [         `KUF_DIST_W-1:0] cfg_distance,
+    input  wire [        `KUF_LAYER_W-1:0] cfg_layers,
+    input  wire [        `KUF_LAYER_W-1:0] cfg_commit_layers,
+    input  wire                            cfg_final,
+    input  wire                            cfg_time_edges,
+    input  wire                            cmd_valid,
+    input  wire [          `KUF_CMD_W-1:0] cmd_code,
+    input  wire                            load_valid,
+    input  wire [        `KUF_LAYER_W-1:0] load_layer,
+    input  wire [          ROWS*SLOTS-1:0] load_defect,
+    input  wire [(ROWS-1)*(2*SLOTS+1)-1:0] load_erasure,
+    input  wire                            acc_valid,
+    input  wire [       `KUF_ACC_OP_W-1:0] acc_op,
+    input  wire [        `KUF_LAYER_W-1:0] acc_layer,
+    input  wire [         `KUF_TILE_W-1:0] acc_tile,
+    output wire                            acc_resp_valid,
+    output wire [         `KUF_WORD_W-1:0] acc_resp_word,
+    output wire [          `KUF_PORTS-1:0] acc_resp_far_half,
+    output wire [          `KUF_PORTS-1:0] acc_resp_far_visited,
+    output wire [          `KUF_PORTS-1:0] acc_resp_role_edge,
+    output wire [          `KUF_PORTS-1:0] acc_resp_role_boundary,
+    input  wire                            min_mode,
+    output wire                            min_valid,
+    output wire [        `KUF_LAYER_W-1:0] min_layer,
+    output wire [         `KUF_TILE_W-1:0] min_tile,
+    output wire                            token_valid,
+    output wire [           `KUF_ID_W-1:0] token_root,
+    input  wire                            token_ready,
+    output wire                            cpl_active,
+    output wire                            cpl_odd
 );
 
   // Tree shape
@@ -86,12 +86,12 @@ module kuf_tile_array #(
 
   // Exported depths, read by the window manager and the testbenches
   /* verilator lint_off UNUSEDPARAM */
-  localparam CMD_DEPTH /* verilator public */ = LEVELS;
-  localparam PIPE_DEPTH /* verilator public */ = `KUF_TILE_PIPE_DEPTH;
-  localparam CPL_DEPTH /* verilator public */ = LEVELS;
+  localparam CMD_DEPTH  /* verilator public */ = LEVELS;
+  localparam PIPE_DEPTH  /* verilator public */ = `KUF_TILE_PIPE_DEPTH;
+  localparam CPL_DEPTH  /* verilator public */ = LEVELS;
   localparam ACC_DEPTH = LEVELS;
-  localparam ACC_LATENCY /* verilator public */ = CMD_DEPTH + PIPE_DEPTH + ACC_DEPTH;
-  localparam MIN_DEPTH /* verilator public */ = LEVELS;
+  localparam ACC_LATENCY  /* verilator public */ = CMD_DEPTH + PIPE_DEPTH + ACC_DEPTH;
+  localparam MIN_DEPTH  /* verilator public */ = LEVELS;
   localparam TOKEN_DEPTH = LEVELS;
   /* verilator lint_on UNUSEDPARAM */
 
@@ -134,24 +134,26 @@ module kuf_tile_array #(
       .DATA_W (DATA_W),
       .LANE_W (LANE_W)
   ) u_cmd_tree (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid({acc_valid, load_valid, cmd_valid}),
-      .s_data ({min_mode,
-                acc_tile,
-                acc_layer,
-                acc_op,
-                load_layer,
-                cmd_code,
-                cfg_time_edges,
-                cfg_final,
-                cfg_commit_layers,
-                cfg_layers,
-                cfg_distance}),
-      .s_lane ({load_erasure, load_defect}),
+      .s_data({
+        min_mode,
+        acc_tile,
+        acc_layer,
+        acc_op,
+        load_layer,
+        cmd_code,
+        cfg_time_edges,
+        cfg_final,
+        cfg_commit_layers,
+        cfg_layers,
+        cfg_distance
+      }),
+      .s_lane({load_erasure, load_defect}),
       .m_valid(tile_valid),
-      .m_data (tile_data),
-      .m_lane (tile_lane)
+      .m_data(tile_data),
+      .m_lane(tile_lane)
   );
 
   wire [TILES-1:0] lane_defect = tile_lane[TILES-1:0];
@@ -185,8 +187,8 @@ module kuf_tile_array #(
         localparam COLUMN = 2 * slot + 1 + EVEN;
 
         wire [VALID_W-1:0] valid = tile_valid[TILE*VALID_W+:VALID_W];
-        wire [DATA_W-1:0] data = tile_data[TILE*DATA_W+:DATA_W];
-        wire [LINKS-1:0] erasure;
+        wire [ DATA_W-1:0] data = tile_data[TILE*DATA_W+:DATA_W];
+        wire [  LINKS-1:0] erasure;
 
         // Links and boundary cells per spatial port
         for (port = 0; port < LINKS; port = port + 1) begin : g_port
@@ -239,43 +241,43 @@ module kuf_tile_array #(
             .SLOTS (SLOTS),
             .LAYERS(LAYERS)
         ) u_tile (
-            .clk                (clk),
-            .rst_n              (rst_n),
-            .cfg_distance       (data[F_DIST+:`KUF_DIST_W]),
-            .cfg_layers         (data[F_LAYERS+:`KUF_LAYER_W]),
-            .cfg_commit_layers  (data[F_COMMIT+:`KUF_LAYER_W]),
-            .cfg_final          (data[F_FINAL]),
-            .cfg_time_edges     (data[F_TIME]),
-            .cmd_valid          (valid[V_CMD]),
-            .cmd_code           (data[F_CODE+:`KUF_CMD_W]),
-            .load_valid         (valid[V_LOAD]),
-            .load_layer         (data[F_LOAD_LAYER+:`KUF_LAYER_W]),
-            .load_defect        (lane_defect[TILE]),
-            .load_erasure       (erasure),
-            .acc_valid          (valid[V_ACC]),
-            .acc_op             (data[F_ACC_OP+:`KUF_ACC_OP_W]),
-            .acc_layer          (data[F_ACC_LAYER+:`KUF_LAYER_W]),
-            .acc_tile           (data[F_ACC_TILE+:`KUF_TILE_W]),
-            .min_mode           (data[F_MIN_MODE]),
-            .lo_req             (lo_req[TILE*LINKS+:LINKS]),
-            .lo_data            (lo_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),
-            .lo_ack             (lo_ack[TILE*LINKS+:LINKS]),
-            .li_req             (li_req[TILE*LINKS+:LINKS]),
-            .li_data            (li_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),
-            .li_ack             (li_ack[TILE*LINKS+:LINKS]),
-            .resp_valid         (tile_resp[TILE*RESP_W]),
-            .resp_word          (tile_resp[TILE*RESP_W+R_WORD+:`KUF_WORD_W]),
-            .resp_far_half      (tile_resp[TILE*RESP_W+R_FAR_HALF+:PORTS]),
-            .resp_far_visited   (tile_resp[TILE*RESP_W+R_FAR_VISITED+:PORTS]),
-            .resp_role_edge     (tile_resp[TILE*RESP_W+R_ROLE_EDGE+:PORTS]),
-            .resp_role_boundary (tile_resp[TILE*RESP_W+R_ROLE_BOUNDARY+:PORTS]),
-            .min_valid          (tile_min_valid[TILE]),
-            .min_layer          (tile_min_layer[TILE*`KUF_LAYER_W+:`KUF_LAYER_W]),
-            .tok_valid          (tile_tok_valid[TILE]),
-            .tok_root           (tile_tok_root[TILE*`KUF_ID_W+:`KUF_ID_W]),
-            .tok_ready          (tile_tok_ready[TILE]),
-            .cpl_active         (tile_cpl_active[TILE]),
-            .cpl_odd            (tile_cpl_odd[TILE])
+            .clk               (clk),
+            .rst_n             (rst_n),
+            .cfg_distance      (data[F_DIST+:`KUF_DIST_W]),
+            .cfg_layers        (data[F_LAYERS+:`KUF_LAYER_W]),
+            .cfg_commit_layers (data[F_COMMIT+:`KUF_LAYER_W]),
+            .cfg_final         (data[F_FINAL]),
+            .cfg_time_edges    (data[F_TIME]),
+            .cmd_valid         (valid[V_CMD]),
+            .cmd_code          (data[F_CODE+:`KUF_CMD_W]),
+            .load_valid        (valid[V_LOAD]),
+            .load_layer        (data[F_LOAD_LAYER+:`KUF_LAYER_W]),
+            .load_defect       (lane_defect[TILE]),
+            .load_erasure      (erasure),
+            .acc_valid         (valid[V_ACC]),
+            .acc_op            (data[F_ACC_OP+:`KUF_ACC_OP_W]),
+            .acc_layer         (data[F_ACC_LAYER+:`KUF_LAYER_W]),
+            .acc_tile          (data[F_ACC_TILE+:`KUF_TILE_W]),
+            .min_mode          (data[F_MIN_MODE]),
+            .lo_req            (lo_req[TILE*LINKS+:LINKS]),
+            .lo_data           (lo_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),
+            .lo_ack            (lo_ack[TILE*LINKS+:LINKS]),
+            .li_req            (li_req[TILE*LINKS+:LINKS]),
+            .li_data           (li_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),
+            .li_ack            (li_ack[TILE*LINKS+:LINKS]),
+            .resp_valid        (tile_resp[TILE*RESP_W]),
+            .resp_word         (tile_resp[TILE*RESP_W+R_WORD+:`KUF_WORD_W]),
+            .resp_far_half     (tile_resp[TILE*RESP_W+R_FAR_HALF+:PORTS]),
+            .resp_far_visited  (tile_resp[TILE*RESP_W+R_FAR_VISITED+:PORTS]),
+            .resp_role_edge    (tile_resp[TILE*RESP_W+R_ROLE_EDGE+:PORTS]),
+            .resp_role_boundary(tile_resp[TILE*RESP_W+R_ROLE_BOUNDARY+:PORTS]),
+            .min_valid         (tile_min_valid[TILE]),
+            .min_layer         (tile_min_layer[TILE*`KUF_LAYER_W+:`KUF_LAYER_W]),
+            .tok_valid         (tile_tok_valid[TILE]),
+            .tok_root          (tile_tok_root[TILE*`KUF_ID_W+:`KUF_ID_W]),
+            .tok_ready         (tile_tok_ready[TILE]),
+            .cpl_active        (tile_cpl_active[TILE]),
+            .cpl_odd           (tile_cpl_odd[TILE])
         );
       end
     end

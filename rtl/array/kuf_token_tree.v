@@ -15,13 +15,13 @@ module kuf_token_tree #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
-    input  wire [COUNT-1:0]        s_valid,
+    input  wire [       COUNT-1:0] s_valid,
     input  wire [COUNT*DATA_W-1:0] s_data,
-    output wire [COUNT-1:0]        s_ready,
+    output wire [       COUNT-1:0] s_ready,
     output wire                    m_valid,
-    output wire [DATA_W-1:0]       m_data,
+    output wire [      DATA_W-1:0] m_data,
     input  wire                    m_ready,
-    output wire [NODES-1:0]        node_busy
+    output wire [       NODES-1:0] node_busy
 );
 
   // Tree shape
@@ -113,7 +113,7 @@ module kuf_token_tree #(
         // Round-robin pick after the last grant
         always @* begin
           grant = 4'b0000;
-          pick = last_reg;
+          pick  = last_reg;
           for (offset = 4; offset >= 1; offset = offset - 1) begin
             slot = last_reg + offset[1:0];
             if (child_valid[slot]) begin
@@ -128,14 +128,14 @@ module kuf_token_tree #(
 
         // Two-entry queue
         assign push = |grant;
-        assign pop = (count_reg != 2'd0) && out_ready_bus[SELF];
+        assign pop  = (count_reg != 2'd0) && out_ready_bus[SELF];
         assign tail = head_reg ^ (count_reg == 2'd1);
 
         always @(posedge clk) begin
           if (!rst_n) begin
             count_reg <= 2'd0;
-            head_reg <= 1'b0;
-            last_reg <= 2'd3;
+            head_reg  <= 1'b0;
+            last_reg  <= 2'd3;
           end else begin
             count_reg <= count_reg + {1'b0, push} - {1'b0, pop};
             if (pop) begin
@@ -179,6 +179,6 @@ module kuf_token_tree #(
   endgenerate
 
   assign m_valid = out_valid_bus[TOTAL-1];
-  assign m_data = out_data_bus[(TOTAL-1)*DATA_W+:DATA_W];
+  assign m_data  = out_data_bus[(TOTAL-1)*DATA_W+:DATA_W];
 
 endmodule

@@ -32,14 +32,14 @@ module kuf_peel #(
     output wire [ `KUF_LAYER_W-1:0] acc_layer,
     output wire [  `KUF_TILE_W-1:0] acc_tile,
 
-    input wire                    resp_valid,
+    input wire                   resp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ `KUF_WORD_W-1:0] resp_word,
+    input wire [`KUF_WORD_W-1:0] resp_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`KUF_PORTS-1:0]   resp_far_half,
-    input wire [`KUF_PORTS-1:0]   resp_far_visited,
-    input wire [`KUF_PORTS-1:0]   resp_role_edge,
-    input wire [`KUF_PORTS-1:0]   resp_role_boundary,
+    input wire [ `KUF_PORTS-1:0] resp_far_half,
+    input wire [ `KUF_PORTS-1:0] resp_far_visited,
+    input wire [ `KUF_PORTS-1:0] resp_role_edge,
+    input wire [ `KUF_PORTS-1:0] resp_role_boundary,
 
     output wire                    min_mode,
     input  wire                    min_valid,
@@ -126,122 +126,122 @@ module kuf_peel #(
     end
   endfunction
 
-  reg  [         3:0] state_reg;
-  reg  [         3:0] state_next;
-  reg  [SETTLE_W-1:0] settle_reg;
-  reg                 min_mode_reg;
-  reg                 min_mode_next;
+  reg     [              3:0] state_reg;
+  reg     [              3:0] state_next;
+  reg     [     SETTLE_W-1:0] settle_reg;
+  reg                         min_mode_reg;
+  reg                         min_mode_next;
 
   // Access request register
-  reg                     acc_valid_reg;
-  reg [`KUF_ACC_OP_W-1:0] acc_op_reg;
-  reg [      LAYER_W-1:0] acc_layer_reg;
-  reg [       TILE_W-1:0] acc_tile_reg;
-  reg                     acc_valid_next;
-  reg [`KUF_ACC_OP_W-1:0] acc_op_next;
-  reg [      LAYER_W-1:0] acc_layer_next;
-  reg [       TILE_W-1:0] acc_tile_next;
-  wire                    acc_marks;
+  reg                         acc_valid_reg;
+  reg     [`KUF_ACC_OP_W-1:0] acc_op_reg;
+  reg     [      LAYER_W-1:0] acc_layer_reg;
+  reg     [       TILE_W-1:0] acc_tile_reg;
+  reg                         acc_valid_next;
+  reg     [`KUF_ACC_OP_W-1:0] acc_op_next;
+  reg     [      LAYER_W-1:0] acc_layer_next;
+  reg     [       TILE_W-1:0] acc_tile_next;
+  wire                        acc_marks;
 
   // List pointers
-  reg [INDEX_W-1:0] tail_reg;
-  reg [INDEX_W-1:0] head_reg;
-  reg [INDEX_W-1:0] issue_reg;
-  reg [INDEX_W-1:0] resp_reg;
-  reg               pointers_clear;
-  reg               pointers_boundary;
-  wire [INDEX_W-1:0] in_flight;
+  reg     [      INDEX_W-1:0] tail_reg;
+  reg     [      INDEX_W-1:0] head_reg;
+  reg     [      INDEX_W-1:0] issue_reg;
+  reg     [      INDEX_W-1:0] resp_reg;
+  reg                         pointers_clear;
+  reg                         pointers_boundary;
+  wire    [      INDEX_W-1:0] in_flight;
 
   // Reads in flight, one slot per credit
-  reg [LAYER_W-1:0] slot_layer_reg [0:CREDITS-1];
-  reg [ TILE_W-1:0] slot_tile_reg  [0:CREDITS-1];
-  reg [ PORT_W-1:0] slot_port_reg  [0:CREDITS-1];
-  reg [INDEX_W-1:0] slot_parent_reg[0:CREDITS-1];
-  reg [`KUF_PORTS-1:0] slot_cand_reg  [0:CREDITS-1];
-  reg                  slot_defect_reg[0:CREDITS-1];
+  reg     [      LAYER_W-1:0] slot_layer_reg      [0:CREDITS-1];
+  reg     [       TILE_W-1:0] slot_tile_reg       [0:CREDITS-1];
+  reg     [       PORT_W-1:0] slot_port_reg       [0:CREDITS-1];
+  reg     [      INDEX_W-1:0] slot_parent_reg     [0:CREDITS-1];
+  reg     [   `KUF_PORTS-1:0] slot_cand_reg       [0:CREDITS-1];
+  reg                         slot_defect_reg     [0:CREDITS-1];
 
   // Sampled vertex
-  reg [  LAYER_W-1:0] sample_layer_reg;
-  reg [   TILE_W-1:0] sample_tile_reg;
-  reg [`KUF_ID_W-1:0] sample_id_reg;
-  wire                root_direct;
+  reg     [      LAYER_W-1:0] sample_layer_reg;
+  reg     [       TILE_W-1:0] sample_tile_reg;
+  reg     [    `KUF_ID_W-1:0] sample_id_reg;
+  wire                        root_direct;
 
   // Backlog issue
-  reg issuer_ready_reg;
-  reg issuer_read;
-  reg issuer_issue;
+  reg                         issuer_ready_reg;
+  reg                         issuer_read;
+  reg                         issuer_issue;
 
   // Reverse pass
-  reg [INDEX_W-1:0] rev_index_reg;
-  reg [INDEX_W-1:0] rev_parent_reg;
+  reg     [      INDEX_W-1:0] rev_index_reg;
+  reg     [      INDEX_W-1:0] rev_parent_reg;
 
   // List RAM port
-  reg                ram_ce;
-  reg                ram_we;
-  reg [INDEX_W-1:0]  ram_addr;
-  reg [ENTRY_W-1:0]  ram_wdata;
-  wire [ENTRY_W-1:0] ram_rdata;
+  reg                         ram_ce;
+  reg                         ram_we;
+  reg     [      INDEX_W-1:0] ram_addr;
+  reg     [      ENTRY_W-1:0] ram_wdata;
+  wire    [      ENTRY_W-1:0] ram_rdata;
 
   // Edge output register
-  reg                edge_valid_reg;
-  reg                edge_end_reg;
-  reg [LAYER_W-1:0]  edge_layer_reg;
-  reg [ TILE_W-1:0]  edge_tile_reg;
-  reg [ PORT_W-1:0]  edge_port_reg;
-  reg                edge_load;
-  reg                edge_load_end;
-  wire               edge_free;
+  reg                         edge_valid_reg;
+  reg                         edge_end_reg;
+  reg     [      LAYER_W-1:0] edge_layer_reg;
+  reg     [       TILE_W-1:0] edge_tile_reg;
+  reg     [       PORT_W-1:0] edge_port_reg;
+  reg                         edge_load;
+  reg                         edge_load_end;
+  wire                        edge_free;
 
-  reg done_reg;
-  reg cluster_reg;
-  reg cluster_done;
+  reg                         done_reg;
+  reg                         cluster_reg;
+  reg                         cluster_done;
 
   // Response decode
-  wire [ `KUF_ID_W-1:0] resp_root;
-  wire [`KUF_PORTS-1:0] resp_half;
-  wire [`KUF_PORTS-1:0] resp_grown;
-  wire [`KUF_PORTS-1:0] resp_cand;
-  wire [`KUF_PORTS-1:0] resp_boundary_grown;
-  reg  [    PORT_W-1:0] resp_boundary_port;
+  wire    [    `KUF_ID_W-1:0] resp_root;
+  wire    [   `KUF_PORTS-1:0] resp_half;
+  wire    [   `KUF_PORTS-1:0] resp_grown;
+  wire    [   `KUF_PORTS-1:0] resp_cand;
+  wire    [   `KUF_PORTS-1:0] resp_boundary_grown;
+  reg     [       PORT_W-1:0] resp_boundary_port;
 
   // Root split
-  wire               split_in_valid;
-  wire               split_out_valid;
-  wire [LAYER_W-1:0] split_layer;
-  wire [ TILE_W-1:0] split_tile;
+  wire                        split_in_valid;
+  wire                        split_out_valid;
+  wire    [      LAYER_W-1:0] split_layer;
+  wire    [       TILE_W-1:0] split_tile;
 
   // Head expansion
-  wire [CREDIT_W-1:0]   head_slot;
-  wire                  head_returned;
-  wire [`KUF_PORTS-1:0] head_cand;
-  wire [ LAYER_W-1:0]   head_layer;
-  wire [  TILE_W-1:0]   head_tile;
-  wire                  head_odd_row;
-  reg  [  PORT_W-1:0]   cand_port;
-  reg  [ LAYER_W-1:0]   cand_layer;
-  reg  [  TILE_W-1:0]   cand_tile;
-  wire                  cand_hit;
-  wire                  expand;
-  wire                  retire;
+  wire    [     CREDIT_W-1:0] head_slot;
+  wire                        head_returned;
+  wire    [   `KUF_PORTS-1:0] head_cand;
+  wire    [      LAYER_W-1:0] head_layer;
+  wire    [       TILE_W-1:0] head_tile;
+  wire                        head_odd_row;
+  reg     [       PORT_W-1:0] cand_port;
+  reg     [      LAYER_W-1:0] cand_layer;
+  reg     [       TILE_W-1:0] cand_tile;
+  wire                        cand_hit;
+  wire                        expand;
+  wire                        retire;
 
   // List append
-  reg                enq_valid;
-  reg [LAYER_W-1:0]  enq_layer;
-  reg [ TILE_W-1:0]  enq_tile;
-  reg [ PORT_W-1:0]  enq_port;
-  reg [INDEX_W-1:0]  enq_parent;
-  wire               enq_bypass;
-  wire [CREDIT_W-1:0] tail_slot;
-  wire               min_sample;
-  wire               bfs_complete;
+  reg                         enq_valid;
+  reg     [      LAYER_W-1:0] enq_layer;
+  reg     [       TILE_W-1:0] enq_tile;
+  reg     [       PORT_W-1:0] enq_port;
+  reg     [      INDEX_W-1:0] enq_parent;
+  wire                        enq_bypass;
+  wire    [     CREDIT_W-1:0] tail_slot;
+  wire                        min_sample;
+  wire                        bfs_complete;
 
   // List appends, also read by the bound checker
-  wire               list_push;
-  wire               gather_push;
-  wire [LAYER_W-1:0] list_push_layer;
-  wire [ TILE_W-1:0] list_push_tile;
+  wire                        list_push;
+  wire                        gather_push;
+  wire    [      LAYER_W-1:0] list_push_layer;
+  wire    [       TILE_W-1:0] list_push_tile;
 
-  integer port;
+  integer                     port;
 
   // Response fields
   assign resp_root = resp_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
@@ -291,12 +291,16 @@ module kuf_peel #(
   // Neighbour across the candidate edge
   always @(*) begin
     cand_layer = head_layer;
-    cand_tile = head_tile;
+    cand_tile  = head_tile;
     case (cand_port)
-      `KUF_PORT_NW: cand_tile = head_tile - SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
-      `KUF_PORT_NE: cand_tile = head_tile - SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
-      `KUF_PORT_SW: cand_tile = head_tile + SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
-      `KUF_PORT_SE: cand_tile = head_tile + SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
+      `KUF_PORT_NW:
+      cand_tile = head_tile - SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
+      `KUF_PORT_NE:
+      cand_tile = head_tile - SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
+      `KUF_PORT_SW:
+      cand_tile = head_tile + SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
+      `KUF_PORT_SE:
+      cand_tile = head_tile + SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
       `KUF_PORT_UP: cand_layer = head_layer + 1'b1;
       default: cand_layer = head_layer - 1'b1;
     endcase
@@ -334,16 +338,16 @@ module kuf_peel #(
 
   // List append: the root, or an unlisted neighbour of the head
   always @(*) begin
-    enq_valid = 1'b0;
-    enq_layer = cand_layer;
-    enq_tile = cand_tile;
-    enq_port = far_port(cand_port);
+    enq_valid  = 1'b0;
+    enq_layer  = cand_layer;
+    enq_tile   = cand_tile;
+    enq_port   = far_port(cand_port);
     enq_parent = head_reg;
     if (state_reg == ST_SPLIT) begin
-      enq_valid = split_out_valid;
-      enq_layer = split_layer;
-      enq_tile = split_tile;
-      enq_port = {PORT_W{1'b0}};
+      enq_valid  = split_out_valid;
+      enq_layer  = split_layer;
+      enq_tile   = split_tile;
+      enq_port   = {PORT_W{1'b0}};
       enq_parent = {INDEX_W{1'b0}};
     end else if (expand) begin
       enq_valid = !cand_hit;
@@ -352,7 +356,7 @@ module kuf_peel #(
 
   // Read straight away when nothing waits in the backlog and a credit is free
   assign enq_bypass = (issue_reg == tail_reg) && (in_flight < CREDITS[INDEX_W-1:0]);
-  assign tail_slot = tail_reg[CREDIT_W-1:0];
+  assign tail_slot  = tail_reg[CREDIT_W-1:0];
 
   // Backlog reads use cycles the expansion leaves free on the RAM and the bus
   always @(*) begin
@@ -434,7 +438,7 @@ module kuf_peel #(
         if (bfs_complete) begin
           if (tail_reg <= 1) begin
             cluster_done = 1'b1;
-            state_next = ST_SETTLE;
+            state_next   = ST_SETTLE;
           end else begin
             state_next = ST_REV_EVAL;
           end
@@ -452,7 +456,7 @@ module kuf_peel #(
             state_next = ST_REV_TOGGLE;
           end else if (rev_index_reg == 1) begin
             cluster_done = 1'b1;
-            state_next = ST_SETTLE;
+            state_next   = ST_SETTLE;
           end
         end
       end
@@ -489,7 +493,7 @@ module kuf_peel #(
     end else if (issuer_issue) begin
       acc_valid_next = 1'b1;
       acc_layer_next = ram_rdata[E_LAYER+:LAYER_W];
-      acc_tile_next = ram_rdata[E_TILE+:TILE_W];
+      acc_tile_next  = ram_rdata[E_TILE+:TILE_W];
     end else if (root_direct) begin
       acc_valid_next = 1'b1;
       acc_op_next = `KUF_ACC_MARK;
@@ -517,32 +521,42 @@ module kuf_peel #(
         ram_ce = 1'b1;
         ram_we = 1'b1;
         ram_addr = head_reg;
-        ram_wdata = {slot_defect_reg[head_slot], slot_parent_reg[head_slot],
-                     slot_port_reg[head_slot], head_tile, head_layer};
+        ram_wdata = {
+          slot_defect_reg[head_slot],
+          slot_parent_reg[head_slot],
+          slot_port_reg[head_slot],
+          head_tile,
+          head_layer
+        };
       end else if (enq_valid && !enq_bypass) begin
         ram_ce = 1'b1;
         ram_we = 1'b1;
       end else if (issuer_read) begin
-        ram_ce = 1'b1;
+        ram_ce   = 1'b1;
         ram_addr = issue_reg;
       end else if (bfs_complete && (tail_reg > 1)) begin
-        ram_ce = 1'b1;
+        ram_ce   = 1'b1;
         ram_addr = tail_reg - 1'b1;
       end
     end else if (state_reg == ST_GATHER_READ) begin
       ram_ce = resp_valid;
       ram_we = 1'b1;
-      ram_wdata = {resp_word[`KUF_W_DEFECT], {INDEX_W{1'b0}}, resp_boundary_port,
-                   sample_tile_reg, sample_layer_reg};
+      ram_wdata = {
+        resp_word[`KUF_W_DEFECT],
+        {INDEX_W{1'b0}},
+        resp_boundary_port,
+        sample_tile_reg,
+        sample_layer_reg
+      };
     end else if (state_reg == ST_REV_READ) begin
-      ram_ce = 1'b1;
+      ram_ce   = 1'b1;
       ram_addr = rev_index_reg;
     end else if (state_reg == ST_REV_EVAL) begin
       if (state_next == ST_REV_TOGGLE) begin
-        ram_ce = 1'b1;
+        ram_ce   = 1'b1;
         ram_addr = ram_rdata[E_PARENT+:INDEX_W];
       end else if (state_next == ST_REV_EVAL) begin
-        ram_ce = edge_load || !ram_rdata[E_DEFECT];
+        ram_ce   = edge_load || !ram_rdata[E_DEFECT];
         ram_addr = rev_index_reg - 1'b1;
       end
     end else if (state_reg == ST_REV_TOGGLE) begin
@@ -604,10 +618,10 @@ module kuf_peel #(
   // List pointers
   always @(posedge clk) begin
     if (!rst_n || pointers_clear) begin
-      tail_reg <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary || root_direct};
-      head_reg <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary};
+      tail_reg  <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary || root_direct};
+      head_reg  <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary};
       issue_reg <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary || root_direct};
-      resp_reg <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary || root_direct};
+      resp_reg  <= {{(INDEX_W - 1) {1'b0}}, pointers_boundary || root_direct};
     end else begin
       if (enq_valid || ((state_reg == ST_GATHER_READ) && resp_valid)) begin
         tail_reg <= tail_reg + 1'b1;
@@ -627,26 +641,26 @@ module kuf_peel #(
   // Slots: request fields at issue, response fields on return
   always @(posedge clk) begin
     if (enq_valid && enq_bypass) begin
-      slot_layer_reg[tail_slot] <= enq_layer;
-      slot_tile_reg[tail_slot] <= enq_tile;
-      slot_port_reg[tail_slot] <= enq_port;
+      slot_layer_reg[tail_slot]  <= enq_layer;
+      slot_tile_reg[tail_slot]   <= enq_tile;
+      slot_port_reg[tail_slot]   <= enq_port;
       slot_parent_reg[tail_slot] <= enq_parent;
     end else if (issuer_issue) begin
-      slot_layer_reg[issue_reg[CREDIT_W-1:0]] <= ram_rdata[E_LAYER+:LAYER_W];
-      slot_tile_reg[issue_reg[CREDIT_W-1:0]] <= ram_rdata[E_TILE+:TILE_W];
-      slot_port_reg[issue_reg[CREDIT_W-1:0]] <= ram_rdata[E_PORT+:PORT_W];
+      slot_layer_reg[issue_reg[CREDIT_W-1:0]]  <= ram_rdata[E_LAYER+:LAYER_W];
+      slot_tile_reg[issue_reg[CREDIT_W-1:0]]   <= ram_rdata[E_TILE+:TILE_W];
+      slot_port_reg[issue_reg[CREDIT_W-1:0]]   <= ram_rdata[E_PORT+:PORT_W];
       slot_parent_reg[issue_reg[CREDIT_W-1:0]] <= ram_rdata[E_PARENT+:INDEX_W];
     end
     if ((state_reg == ST_BFS) && resp_valid) begin
-      slot_cand_reg[resp_reg[CREDIT_W-1:0]] <= resp_cand;
+      slot_cand_reg[resp_reg[CREDIT_W-1:0]]   <= resp_cand;
       slot_defect_reg[resp_reg[CREDIT_W-1:0]] <= resp_word[`KUF_W_DEFECT];
     end
     if (root_direct) begin
-      slot_layer_reg[0] <= sample_layer_reg;
-      slot_tile_reg[0] <= sample_tile_reg;
-      slot_port_reg[0] <= {PORT_W{1'b0}};
+      slot_layer_reg[0]  <= sample_layer_reg;
+      slot_tile_reg[0]   <= sample_tile_reg;
+      slot_port_reg[0]   <= {PORT_W{1'b0}};
       slot_parent_reg[0] <= {INDEX_W{1'b0}};
-      slot_cand_reg[0] <= resp_cand;
+      slot_cand_reg[0]   <= resp_cand;
       slot_defect_reg[0] <= resp_word[`KUF_W_DEFECT];
     end
     if (expand) begin
@@ -658,7 +672,7 @@ module kuf_peel #(
   always @(posedge clk) begin
     if (min_sample) begin
       sample_layer_reg <= min_layer;
-      sample_tile_reg <= min_tile;
+      sample_tile_reg  <= min_tile;
     end
     sample_id_reg <= {{(`KUF_ID_W - LAYER_W) {1'b0}}, sample_layer_reg} * TILES[`KUF_ID_W-1:0]
                      + {{(`KUF_ID_W - TILE_W) {1'b0}}, sample_tile_reg} + 1'b1;
@@ -692,10 +706,10 @@ module kuf_peel #(
 
   always @(posedge clk) begin
     if (edge_load) begin
-      edge_end_reg <= edge_load_end;
+      edge_end_reg   <= edge_load_end;
       edge_layer_reg <= edge_load_end ? {LAYER_W{1'b0}} : ram_rdata[E_LAYER+:LAYER_W];
-      edge_tile_reg <= edge_load_end ? {TILE_W{1'b0}} : ram_rdata[E_TILE+:TILE_W];
-      edge_port_reg <= edge_load_end ? {PORT_W{1'b0}} : ram_rdata[E_PORT+:PORT_W];
+      edge_tile_reg  <= edge_load_end ? {TILE_W{1'b0}} : ram_rdata[E_TILE+:TILE_W];
+      edge_port_reg  <= edge_load_end ? {PORT_W{1'b0}} : ram_rdata[E_PORT+:PORT_W];
     end
   end
 

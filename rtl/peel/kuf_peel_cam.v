@@ -22,7 +22,7 @@ module kuf_peel_cam #(
   localparam POINTER_W = $clog2(DEPTH);
 
   reg  [    DEPTH-1:0] valid_reg;
-  reg  [    KEY_W-1:0] key_reg   [0:DEPTH-1];
+  reg  [    KEY_W-1:0] key_reg     [0:DEPTH-1];
   reg  [POINTER_W-1:0] write_reg;
   wire [POINTER_W-1:0] write_index;
   wire [    DEPTH-1:0] match;
