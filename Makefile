@@ -25,6 +25,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) tile-area
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
@@ -43,3 +44,8 @@ clean:
 .PHONY: tile-area
 tile-area:
 	syn/tile_area.sh $(BUILD)/tile_area
+
+# The same count at all 144 array positions
+.PHONY: tile-area-sweep
+tile-area-sweep:
+	syn/tile_area_sweep.sh $(BUILD)/tile_area_sweep

@@ -18,5 +18,5 @@ cells=$(awk '/ cells$/ { n = $1 } END { print n }' "$out/tile_stat.txt")
 scope=$(awk '$3 == "$scopeinfo" { n = $1 } END { print n + 0 }' "$out/tile_stat.txt")
 [ -n "$cells" ] || { echo "tile-area: no cell count in the statistics" >&2; exit 1; }
 logic=$((cells - scope - store_bits))
-echo "tile-area: $cells mapped cells, $scope scope markers, $store_bits store flops excluded, $logic tile logic cells (limit $limit)"
+echo "tile-area: row ${TILE_ROW:-3} slot ${TILE_SLOT:-4}: $cells mapped cells, $scope scope markers, $store_bits store flops excluded, $logic tile logic cells (limit $limit)"
 [ "$logic" -le "$limit" ] || { echo "tile-area: over the limit"; exit 2; }
