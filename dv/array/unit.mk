@@ -1,0 +1,74 @@
+# Tile array testbench against the reference model, link slices 0 and 3
+
+ARRAY_BUILD    := $(BUILD)/array
+ARRAY_RTL      := $(wildcard rtl/kuf_tile_array.f rtl/kuf_tile.f rtl/array/*.v rtl/common/*.v)
+ARRAY_CHECKERS := rtl/checkers/kuf_array_checker.sv \
+    $(wildcard rtl/checkers/kuf_link_checker.sv rtl/checkers/kuf_tile_checker.sv)
+ARRAY_MODEL    := dv/model/kuf_window.cpp dv/model/kuf_model.cpp
+
+# CI runs a 10 x 4 x 12 array (distance 9 and below); the sweep runs the
+# full 18 x 8 x 34 array, whose model build takes many minutes.
+ARRAY_PARAMS_small := -GROWS=10 -GSLOTS=4 -GLAYERS=12
+ARRAY_PARAMS_full  :=
+
+# Fixed seeds; each run starts the layer store from random values
+ARRAY_SEEDS       := 1 2
+ARRAY_SWEEP_SEEDS := 11 12
+ARRAY_RUN_ARGS    := +cases=30 +max_distance=9 +max_layers=12
+ARRAY_SWEEP_ARGS  := +cases=6 +max_distance=17 +max_layers=34
+
+# Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
+# in between, receives parity tokens from unloaded layers.
+ARRAY_NO_PEEL_ARGS := $(ARRAY_RUN_ARGS) +skip_peel
+
+TEST_TARGETS += test-array test-array-slices3
+
+# The simulator's model of the array is built once per variant as a library,
+# so a testbench change only recompiles the testbench. It is compiled at -O1
+# because the generated code takes many minutes at -O2 and the runs are
+# short. The shared header defines KUF_SLOT_W twice, and this build uses
+# neither value. Lint warnings are left to the lint target. Build directory
+# names are <size>_s<link slices>.
+.PRECIOUS: $(ARRAY_BUILD)/%/libVkuf_tile_array.a
+
+ARRAY_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+
+$(ARRAY_BUILD)/%/libVkuf_tile_array.a: $(ARRAY_RTL) $(ARRAY_CHECKERS) rtl/include/kuf_defs.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --build -j 2 --assert --public-params -Wno-REDEFMACRO -Wno-fatal \
+	    --x-assign unique --x-initial unique \
+	    -Irtl/include --top-module kuf_tile_array \
+	    $(ARRAY_PARAMS_$(firstword $(subst _s, ,$*))) -GLINK_SLICES=$(lastword $(subst _s, ,$*)) \
+	    -Mdir $(@D) -CFLAGS "-std=c++17" \
+	    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	    -f rtl/kuf_tile_array.f $(ARRAY_CHECKERS)
+
+$(ARRAY_BUILD)/%/Vkuf_tile_array: $(ARRAY_BUILD)/%/libVkuf_tile_array.a $(ARRAY_MODEL) \
+    dv/model/kuf_model.h dv/array/tb_array.cpp
+	$(CXX) $(CXXFLAGS_DV) -faligned-new -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 \
+	    -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 \
+	    -I$(@D) -I$(ARRAY_VROOT)/include -I$(ARRAY_VROOT)/include/vltstd -Idv/model \
+	    -o $@ dv/array/tb_array.cpp $(ARRAY_MODEL) \
+	    $(@D)/libVkuf_tile_array.a $(@D)/libverilated.a -pthread -latomic
+
+define array_run
+	@for seed in $(2); do \
+	    echo "array $(1) seed $$seed"; \
+	    $(ARRAY_BUILD)/$(1)/Vkuf_tile_array +seed=$$seed $(3) \
+	        +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done
+endef
+
+.PHONY: test-array test-array-slices3 test-array-sweep test-array-no-peel
+test-array: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
+	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
+
+test-array-slices3: $(ARRAY_BUILD)/small_s3/Vkuf_tile_array
+	$(call array_run,small_s3,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
+
+test-array-sweep: $(ARRAY_BUILD)/full_s0/Vkuf_tile_array $(ARRAY_BUILD)/full_s3/Vkuf_tile_array
+	$(call array_run,full_s0,$(ARRAY_SWEEP_SEEDS),$(ARRAY_SWEEP_ARGS))
+	$(call array_run,full_s3,$(ARRAY_SWEEP_SEEDS),$(ARRAY_SWEEP_ARGS))
+
+test-array-no-peel: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
+	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_NO_PEEL_ARGS))
