@@ -15,6 +15,6 @@ done | xargs -P "$jobs" -n 2 sh -c '
     "'"$root"'/syn/tile_area.sh" "'"$out"'/p_$0_$1" 2>&1 | grep "^tile-area: row"' > "$out/sweep.txt"
 count=$(wc -l < "$out/sweep.txt")
 [ "$count" -eq 144 ] || { echo "tile-area-sweep: only $count of 144 positions measured"; exit 1; }
-awk '{ n = $(NF - 5); if (n > 1500) over++; if (max == "" || n > max) { max = n; at = $3 " slot " $5 } }
+awk '{ n = $(NF - 5); if (n > 1500) over++; if (max == "" || n > max) { max = n; at = $3 " slot " $5; sub(":", "", at) } }
      END { printf "tile-area-sweep: 144 positions, worst %d at row %s, %d above 1500\n", max, at, over }' \
   "$out/sweep.txt"
