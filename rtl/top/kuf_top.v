@@ -64,10 +64,6 @@ module kuf_top #(
   wire [                        `KUF_EPOCHS-1:0] epoch_in_use;
 
   // Buffer ports
-  wire                                           bw_valid;
-  wire [                    `KUF_BUF_ADDR_W-1:0] bw_addr;
-  wire [                    `KUF_BUF_DATA_W-1:0] bw_data;
-  wire                                           bw_ready;
   wire                                           br_valid;
   wire [                    `KUF_BUF_ADDR_W-1:0] br_addr;
   wire                                           br_ready;
@@ -193,8 +189,8 @@ module kuf_top #(
 
   assign busy = (|epoch_in_use) || commit_busy || m_axis_tvalid;
 
-  // Syndrome ingest
-  kuf_ingest u_ingest (
+  // Syndrome ingest and buffer
+  kuf_ingest_path u_ingest_path (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_axis_tdata   (s_axis_tdata),
@@ -213,10 +209,6 @@ module kuf_top #(
       .pend_streams   (pend_streams),
       .epoch_free     (epoch_free),
       .fmt_switch     (fmt_switch),
-      .bw_valid       (bw_valid),
-      .bw_addr        (bw_addr),
-      .bw_data        (bw_data),
-      .bw_ready       (bw_ready),
       .rnd_valid      (rnd_valid),
       .rnd_stream     (rnd_stream),
       .rnd_eor        (rnd_eor),
@@ -227,33 +219,23 @@ module kuf_top #(
       .rel_stream     (rel_stream),
       .rel_count      (rel_count),
       .drop_overflow  (drop_overflow),
-      .drop_framing   (drop_framing)
-  );
-
-  // Syndrome buffer
-  kuf_syndrome_buffer u_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .bw_valid      (bw_valid),
-      .bw_addr       (bw_addr),
-      .bw_data       (bw_data),
-      .bw_ready      (bw_ready),
-      .br_valid      (br_valid),
-      .br_addr       (br_addr),
-      .br_ready      (br_ready),
-      .br_rdata_valid(br_rdata_valid),
-      .br_rdata      (br_rdata),
-      .wb_valid      (wb_valid),
-      .wb_ready      (wb_ready),
-      .wb_stream     (wb_stream),
-      .wb_slot       (wb_slot),
-      .wb_basis      (wb_basis),
-      .wb_large      (wb_large),
-      .wb_none       (wb_none),
-      .wb_toggle     (wb_toggle),
-      .wb_done       (wb_done),
-      .wb_done_stream(wb_done_stream),
-      .wb_done_basis (wb_done_basis)
+      .drop_framing   (drop_framing),
+      .br_valid       (br_valid),
+      .br_addr        (br_addr),
+      .br_ready       (br_ready),
+      .br_rdata_valid (br_rdata_valid),
+      .br_rdata       (br_rdata),
+      .wb_valid       (wb_valid),
+      .wb_ready       (wb_ready),
+      .wb_stream      (wb_stream),
+      .wb_slot        (wb_slot),
+      .wb_basis       (wb_basis),
+      .wb_large       (wb_large),
+      .wb_none        (wb_none),
+      .wb_toggle      (wb_toggle),
+      .wb_done        (wb_done),
+      .wb_done_stream (wb_done_stream),
+      .wb_done_basis  (wb_done_basis)
   );
 
   // Control and status
