@@ -5,7 +5,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/tile_area_sweep}
 jobs=${JOBS:-4}
 mkdir -p "$out"
-"$root/syn/tile_area.sh" "$out/lib_prep" > /dev/null 2>&1
+"$root/syn/tile_area.sh" --libs-only "$out"
+export TILE_LIB_DIR=$out/lib
 for row in $(seq 0 17); do
   for slot in $(seq 0 7); do
     echo "$row $slot"
