@@ -5,17 +5,18 @@
 [tasks]
 handshake
 root
-completion
+completion_tree
 reach_message
 reach_root
 reach_completion
 
 [options]
 handshake: mode prove
+handshake: depth 8
 root: mode prove
 root: depth 6
-completion: mode bmc
-completion: depth 150
+completion_tree: mode prove
+completion_tree: depth 12
 reach_message: mode bmc
 reach_root: mode bmc
 reach_completion: mode bmc
@@ -23,15 +24,15 @@ reach_message: depth 60
 reach_root: depth 60
 reach_completion: depth 80
 multiclock on
-timeout 1800
+timeout 600
 reach_message: expect fail
 reach_root: expect fail
 reach_completion: expect fail
 
 [engines]
-handshake: abc pdr
+handshake: smtbmc yices
 root: smtbmc yices
-completion: abc bmc3
+completion_tree: smtbmc yices
 reach_message: abc bmc3
 reach_root: abc bmc3
 reach_completion: abc bmc3
@@ -39,12 +40,12 @@ reach_completion: abc bmc3
 [script]
 plugin -i slang
 read_verilog -formal kuf_formal_clock.v
-handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
-root: read_slang -I. -DKUF_FORMAL_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
-completion: read_slang -I. -DKUF_FORMAL_COMPLETION kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
-reach_message: read_slang -I. -DKUF_FORMAL_REACH_MESSAGE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
-reach_root: read_slang -I. -DKUF_FORMAL_REACH_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
-reach_completion: read_slang -I. -DKUF_FORMAL_REACH_COMPLETION kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_array_formal.sv --top kuf_array_formal
+handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+root: read_slang -I. -DKUF_FORMAL_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+completion_tree: read_slang -I. -DKUF_FORMAL_COMPLETION_TREE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_message: read_slang -I. -DKUF_FORMAL_REACH_MESSAGE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_root: read_slang -I. -DKUF_FORMAL_REACH_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_completion: read_slang -I. -DKUF_FORMAL_REACH_COMPLETION kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
 prep -top kuf_array_formal
 flatten
 techmap t:$shiftx
@@ -63,4 +64,5 @@ setundef -anyseq
 ../rtl/array/kuf_token_tree.v
 ../rtl/array/kuf_tile_array.v
 ../rtl/formal/kuf_formal_clock.v
+../rtl/formal/kuf_formal_rules.sv
 ../rtl/formal/kuf_array_formal.sv

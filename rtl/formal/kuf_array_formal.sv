@@ -1,10 +1,11 @@
 // Formal harness of the 3x3x4 tile array
 //
 // The inputs are free apart from the rules the window manager keeps: a fixed
-// configuration, LOAD first with every layer in order, commands only after
-// the completion rule has seen the array quiet, and never a load and an
-// access in the same cycle. Each property is one immediate assertion so the
-// prover reads it directly. Its concurrent twin runs in simulation.
+// configuration, LOAD first with every layer in order, PEEL between a decode
+// and the next LOAD, commands only after the completion rule has seen the
+// array quiet, and never a load and an access in the same cycle. Each
+// property is one immediate assertion so the prover reads it directly. Its
+// concurrent twin runs in simulation.
 
 `include "kuf_defs.vh"
 
@@ -12,8 +13,7 @@ module kuf_array_formal #(
     parameter ROWS        = 3,
     parameter SLOTS       = 3,
     parameter LAYERS      = 4,
-    parameter LINK_SLICES = 0,
-    parameter BOUND       = 64
+    parameter LINK_SLICES = 0
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -118,101 +118,48 @@ module kuf_array_formal #(
       .clk(clk)
   );
 
-  // Reset in the first cycle only
-  reg started = 1'b0;
-  reg past_valid = 1'b0;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-    past_valid <= started;
-  end
-
-  always @* begin
-    assume (rst_n == started);
-  end
-
-  // Fixed, legal configuration
-  reg [`KUF_DIST_W-1:0] distance_reg;
-  reg [`KUF_LAYER_W-1:0] layers_reg;
-  reg [`KUF_LAYER_W-1:0] commit_reg;
-  reg final_reg;
-  reg time_reg;
-
-  always @(posedge clk) begin
-    distance_reg <= cfg_distance;
-    layers_reg <= cfg_layers;
-    commit_reg <= cfg_commit_layers;
-    final_reg <= cfg_final;
-    time_reg <= cfg_time_edges;
-  end
-
-  always @* begin
-    assume (cfg_distance[0] && cfg_distance >= `KUF_DIST_MIN && cfg_distance <= `KUF_DIST_MAX);
-    assume (cfg_layers >= 1 && cfg_layers <= LAYERS);
-    assume (cfg_commit_layers <= cfg_layers);
-    if (started) begin
-      assume (cfg_distance == distance_reg);
-      assume (cfg_layers == layers_reg);
-      assume (cfg_commit_layers == commit_reg);
-      assume (cfg_final == final_reg);
-      assume (cfg_time_edges == time_reg);
-    end
-  end
-
-  // Window manager rules
-  reg loaded_reg = 1'b0;
-  reg loading_reg = 1'b0;
-  reg [`KUF_LAYER_W-1:0] load_count_reg = {`KUF_LAYER_W{1'b0}};
+  // A phase is over once the completion rule has seen the array quiet
   reg [15:0] since_reg = 16'd0;
   reg [15:0] quiet_reg = 16'd0;
 
   wire env_event = cmd_valid || load_valid || acc_valid;
-  wire loads_done = loading_reg && (load_count_reg == cfg_layers);
   wire phase_over = since_reg >= SETTLE && quiet_reg >= CPL_DEPTH;
-  wire cmd_allowed = loading_reg ? loads_done : (!loaded_reg || phase_over);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      loaded_reg <= 1'b0;
-      loading_reg <= 1'b0;
-      load_count_reg <= {`KUF_LAYER_W{1'b0}};
       since_reg <= 16'd0;
       quiet_reg <= 16'd0;
     end else begin
-      if (cmd_valid) begin
-        loading_reg <= (cmd_code == `KUF_CMD_LOAD);
-        loaded_reg <= 1'b1;
-        load_count_reg <= {`KUF_LAYER_W{1'b0}};
-      end else if (load_valid) begin
-        load_count_reg <= load_count_reg + 1'b1;
-      end
       since_reg <= env_event ? 16'd0 : (since_reg >= SETTLE ? since_reg : since_reg + 1'b1);
       quiet_reg <= (cpl_active || token_valid) ? 16'd0 :
           (quiet_reg >= CPL_DEPTH ? quiet_reg : quiet_reg + 1'b1);
     end
   end
 
-  always @* begin
-    if (!rst_n) begin
-      assume (!cmd_valid && !load_valid && !acc_valid);
-    end
-    if (cmd_valid) begin
-      assume (cmd_allowed);
-      assume (cmd_code >= `KUF_CMD_LOAD && cmd_code <= `KUF_CMD_PEEL);
-      assume (loaded_reg || cmd_code == `KUF_CMD_LOAD);
-      assume (!load_valid && !acc_valid);
-    end
-    if (load_valid) begin
-      assume (loading_reg && !loads_done);
-      assume (load_layer == load_count_reg);
-      assume (!acc_valid);
-    end
-    if (acc_valid) begin
-      assume (loaded_reg && !loading_reg);
-      assume (acc_layer < cfg_layers);
-      assume (acc_tile < TILES);
-    end
-  end
+  // Window manager rules, with reset and configuration
+  wire past_valid;
+
+  kuf_formal_rules #(
+      .LAYERS(LAYERS),
+      .TILES (ROWS * SLOTS)
+  ) u_rules (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_distance     (cfg_distance),
+      .cfg_layers       (cfg_layers),
+      .cfg_commit_layers(cfg_commit_layers),
+      .cfg_final        (cfg_final),
+      .cfg_time_edges   (cfg_time_edges),
+      .cmd_valid        (cmd_valid),
+      .cmd_code         (cmd_code),
+      .load_valid       (load_valid),
+      .load_layer       (load_layer),
+      .acc_valid        (acc_valid),
+      .acc_layer        (acc_layer),
+      .acc_tile         (acc_tile),
+      .phase_over       (phase_over),
+      .past_valid       (past_valid)
+  );
 
   // Link handshake at every tile port
   reg [TILES*LINKS-1:0] lo_req_past;
@@ -299,24 +246,42 @@ module kuf_array_formal #(
     end
   endgenerate
 
-  // Bounded completion: BOUND quiet input cycles leave no activity
+  // Completion tree: CPL_DEPTH cycles with every tile and token-tree node
+  // quiet give a quiet root, and an active tile always reaches the root
+  reg [3:0] calm_reg = 4'd0;
+  reg [CPL_DEPTH:1] tile_active_delay = {CPL_DEPTH{1'b0}};
+  wire parts_active = (|dut.tile_cpl_active) || (|dut.token_node_busy);
+
+  always @(posedge clk) begin
+    if (!rst_n || parts_active) begin
+      calm_reg <= 4'd0;
+    end else if (calm_reg < CPL_DEPTH) begin
+      calm_reg <= calm_reg + 1'b1;
+    end
+    tile_active_delay <= {tile_active_delay, rst_n && (|dut.tile_cpl_active)};
+  end
+
+`ifdef KUF_FORMAL_COMPLETION_TREE
+  always @(posedge clk) begin
+    if (rst_n && calm_reg >= CPL_DEPTH) begin
+      a_tree_quiet : assert (!cpl_active);
+    end
+    if (rst_n && tile_active_delay[CPL_DEPTH]) begin
+      a_tree_active : assert (cpl_active);
+    end
+  end
+`endif
+
+  // Quiet inputs, for the reachability witness of late activity
   reg [15:0] idle_reg = 16'd0;
 
   always @(posedge clk) begin
     if (!rst_n || env_event || (token_valid && !token_ready)) begin
       idle_reg <= 16'd0;
-    end else if (idle_reg < BOUND) begin
+    end else if (idle_reg != 16'hffff) begin
       idle_reg <= idle_reg + 1'b1;
     end
   end
-
-`ifdef KUF_FORMAL_COMPLETION
-  always @(posedge clk) begin
-    if (rst_n && idle_reg >= BOUND) begin
-      a_bounded_completion : assert (!cpl_active);
-    end
-  end
-`endif
 
   // Reachability witnesses, run as proofs that must fail
 `ifdef KUF_FORMAL_REACH_MESSAGE

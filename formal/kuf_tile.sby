@@ -1,0 +1,40 @@
+# Per-tile progress proofs on tile 4 (row 1, slot 1) of the 3x3x4 array. The
+# reach task must fail: it shows that a tile can wait for its next scan.
+
+[tasks]
+tile_ack
+tile_progress
+reach_stall
+
+[options]
+tile_ack: mode prove
+tile_progress: mode prove
+reach_stall: mode bmc
+reach_stall: depth 60
+reach_stall: expect fail
+multiclock on
+timeout 600
+
+[engines]
+tile_ack: abc pdr
+tile_progress: abc pdr
+reach_stall: smtbmc yices
+
+[script]
+plugin -i slang
+read_verilog -formal kuf_formal_clock.v
+tile_ack: read_slang -I. -DKUF_FORMAL_TILE_ACK kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+tile_progress: read_slang -I. -DKUF_FORMAL_TILE_PROGRESS kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+reach_stall: read_slang -I. -DKUF_FORMAL_REACH_STALL kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+prep -top kuf_tile_formal
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../rtl/include/kuf_defs.vh
+../rtl/common/kuf_clock_gate.v
+../rtl/array/kuf_tile.v
+../rtl/formal/kuf_formal_clock.v
+../rtl/formal/kuf_formal_rules.sv
+../rtl/formal/kuf_tile_formal.sv

@@ -1,0 +1,123 @@
+// Input rules of the window manager, shared by the formal harnesses
+
+`include "kuf_defs.vh"
+
+module kuf_formal_rules #(
+    parameter LAYERS = 4,
+    parameter TILES  = 9
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [  `KUF_DIST_W-1:0] cfg_distance,
+    input  wire [ `KUF_LAYER_W-1:0] cfg_layers,
+    input  wire [ `KUF_LAYER_W-1:0] cfg_commit_layers,
+    input  wire                     cfg_final,
+    input  wire                     cfg_time_edges,
+    input  wire                     cmd_valid,
+    input  wire [   `KUF_CMD_W-1:0] cmd_code,
+    input  wire                     load_valid,
+    input  wire [ `KUF_LAYER_W-1:0] load_layer,
+    input  wire                     acc_valid,
+    input  wire [ `KUF_LAYER_W-1:0] acc_layer,
+    input  wire [  `KUF_TILE_W-1:0] acc_tile,
+    input  wire                     phase_over,
+    output reg                      past_valid
+);
+
+  // Reset in the first cycle only
+  reg started = 1'b0;
+
+  initial past_valid = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    past_valid <= started;
+  end
+
+  always @* begin
+    assume (rst_n == started);
+  end
+
+  // Fixed, legal configuration
+  reg [`KUF_DIST_W-1:0] distance_reg;
+  reg [`KUF_LAYER_W-1:0] layers_reg;
+  reg [`KUF_LAYER_W-1:0] commit_reg;
+  reg final_reg;
+  reg time_reg;
+
+  always @(posedge clk) begin
+    distance_reg <= cfg_distance;
+    layers_reg <= cfg_layers;
+    commit_reg <= cfg_commit_layers;
+    final_reg <= cfg_final;
+    time_reg <= cfg_time_edges;
+  end
+
+  always @* begin
+    assume (cfg_distance[0] && cfg_distance >= `KUF_DIST_MIN && cfg_distance <= `KUF_DIST_MAX);
+    assume (cfg_layers >= 1 && cfg_layers <= LAYERS);
+    assume (cfg_commit_layers <= cfg_layers);
+    if (started) begin
+      assume (cfg_distance == distance_reg);
+      assume (cfg_layers == layers_reg);
+      assume (cfg_commit_layers == commit_reg);
+      assume (cfg_final == final_reg);
+      assume (cfg_time_edges == time_reg);
+    end
+  end
+
+  // LOAD first with every layer in order, PEEL between a decode and the next
+  // LOAD, commands only once the phase is over, and never a load and an
+  // access in one cycle
+  reg loaded_reg = 1'b0;
+  reg loading_reg = 1'b0;
+  reg decoding_reg = 1'b0;
+  reg [`KUF_LAYER_W-1:0] load_count_reg = {`KUF_LAYER_W{1'b0}};
+
+  wire loads_done = loading_reg && (load_count_reg == cfg_layers);
+  wire cmd_allowed = loading_reg ? loads_done : (!loaded_reg || phase_over);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_reg <= 1'b0;
+      loading_reg <= 1'b0;
+      decoding_reg <= 1'b0;
+      load_count_reg <= {`KUF_LAYER_W{1'b0}};
+    end else if (cmd_valid) begin
+      loading_reg <= (cmd_code == `KUF_CMD_LOAD);
+      loaded_reg <= 1'b1;
+      load_count_reg <= {`KUF_LAYER_W{1'b0}};
+      if (cmd_code == `KUF_CMD_MERGE || cmd_code == `KUF_CMD_ODD || cmd_code == `KUF_CMD_GROW) begin
+        decoding_reg <= 1'b1;
+      end else if (cmd_code == `KUF_CMD_PEEL) begin
+        decoding_reg <= 1'b0;
+      end
+    end else if (load_valid) begin
+      load_count_reg <= load_count_reg + 1'b1;
+    end
+  end
+
+  always @* begin
+    if (!rst_n) begin
+      assume (!cmd_valid && !load_valid && !acc_valid);
+    end
+    if (cmd_valid) begin
+      assume (cmd_allowed);
+      assume (cmd_code >= `KUF_CMD_LOAD && cmd_code <= `KUF_CMD_PEEL);
+      assume (loaded_reg || cmd_code == `KUF_CMD_LOAD);
+      assume (cmd_code != `KUF_CMD_LOAD || !decoding_reg);
+      assume (!load_valid && !acc_valid);
+    end
+    if (load_valid) begin
+      assume (loading_reg && !loads_done);
+      assume (load_layer == load_count_reg);
+      assume (!acc_valid);
+    end
+    if (acc_valid) begin
+      assume (loaded_reg && !loading_reg);
+      assume (acc_layer < cfg_layers);
+      assume (acc_tile < TILES);
+    end
+  end
+
+endmodule
