@@ -134,8 +134,12 @@ class Bench {
     top->cfg_time_edges = config.time_edges;
   }
 
-  // defects[layer] lists the tiles with an event
+  // defects[layer] lists the tiles with an event. As in the window manager,
+  // PEEL always runs between a decode and the next LOAD.
+  bool decoding = false;
+
   void load(const Config& config, const std::vector<std::vector<int>>& defects) {
+    if (decoding) run_phase(CMD_PEEL);
     configure(config);
     top->cmd_valid = 1;
     top->cmd_code = CMD_LOAD;
@@ -160,6 +164,8 @@ class Bench {
   int token_stall = 0;
 
   bool run_phase(int code, int watchdog = 4000) {
+    if (code == CMD_MERGE || code == CMD_ODD || code == CMD_GROW) decoding = true;
+    if (code == CMD_PEEL) decoding = false;
     top->cmd_valid = 1;
     top->cmd_code = code;
     top->token_ready = token_stall == 0;

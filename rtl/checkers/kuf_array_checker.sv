@@ -12,15 +12,19 @@ module kuf_array_checker #(
     parameter ACC_DEPTH   = 4,
     parameter CPL_DEPTH   = 4,
     parameter MIN_DEPTH   = 4,
-    parameter LAYERS      = `KUF_LAYERS
+    parameter LAYERS      = `KUF_LAYERS,
+    parameter LINK_SLICES = 0
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                     cmd_valid,
+    input logic [   `KUF_CMD_W-1:0] cmd_code,
     input logic                     load_valid,
     input logic                     acc_valid,
     input logic [`KUF_ACC_OP_W-1:0] acc_op,
+    input logic [ `KUF_LAYER_W-1:0] acc_layer,
+    input logic [  `KUF_TILE_W-1:0] acc_tile,
     input logic                     acc_resp_valid,
     input logic                     token_valid,
     input logic                     token_ready,
@@ -207,29 +211,129 @@ module kuf_array_checker #(
   a_token_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_count <= 2 * NODES);
 
+  // Root monotonicity through the access bus: between loads a read never
+  // returns a larger root for a vertex than an earlier read of it
+  localparam int ID_W = `KUF_ID_W;
+  localparam int LAYER_INDEX_W = (LAYERS > 1) ? $clog2(LAYERS) : 1;
+  localparam int TILE_INDEX_W = (TILES > 1) ? $clog2(TILES) : 1;
+  wire load_command = cmd_valid && cmd_code == `KUF_CMD_LOAD;
+  logic [ACC_LATENCY-1:0] read_live;
+  logic [`KUF_LAYER_W-1:0] read_layer[ACC_LATENCY];
+  logic [`KUF_TILE_W-1:0] read_tile[ACC_LATENCY];
+  logic seen[LAYERS][TILES];
+  logic [ID_W-1:0] seen_root[LAYERS][TILES];
+  wire [LAYER_INDEX_W-1:0] answer_layer = read_layer[ACC_LATENCY-1][LAYER_INDEX_W-1:0];
+  wire [TILE_INDEX_W-1:0] answer_tile = read_tile[ACC_LATENCY-1][TILE_INDEX_W-1:0];
+  wire [ID_W-1:0] answer_root = resp_root[1+`KUF_W_ROOT_LSB+:ID_W];
+  wire answer = acc_resp_valid && read_live[ACC_LATENCY-1]
+      && int'(read_layer[ACC_LATENCY-1]) < LAYERS && int'(read_tile[ACC_LATENCY-1]) < TILES;
+
+  always_ff @(posedge clk) begin
+    read_layer[0] <= acc_layer;
+    read_tile[0] <= acc_tile;
+    for (int stage = 1; stage < ACC_LATENCY; stage++) begin
+      read_layer[stage] <= read_layer[stage-1];
+      read_tile[stage] <= read_tile[stage-1];
+    end
+    if (!rst_n || load_command) begin
+      read_live <= '0;
+      for (int layer = 0; layer < LAYERS; layer++)
+        for (int tile = 0; tile < TILES; tile++) seen[layer][tile] <= 1'b0;
+    end else begin
+      read_live <= {read_live[ACC_LATENCY-2:0], is_read};
+      if (answer) begin
+        seen[answer_layer][answer_tile] <= 1'b1;
+        seen_root[answer_layer][answer_tile] <= answer_root;
+      end
+    end
+  end
+
+  a_root_read_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer && seen[answer_layer][answer_tile] |-> answer_root <= seen_root[answer_layer][answer_tile])
+  else $error("array: root of layer %0d tile %0d read as %0d after %0d", answer_layer, answer_tile,
+              answer_root, seen_root[answer_layer][answer_tile]);
+
+  // PEEL between a decode and the next LOAD. Without it the array was seen
+  // to report tokens for roots in layers the new window never loaded, and the
+  // window manager always issues PEEL first.
+  logic decoding;
+  always_ff @(posedge clk) begin
+    if (!rst_n) decoding <= 1'b0;
+    else if (cmd_valid && cmd_code inside {`KUF_CMD_MERGE, `KUF_CMD_ODD, `KUF_CMD_GROW})
+      decoding <= 1'b1;
+    else if (cmd_valid && cmd_code == `KUF_CMD_PEEL) decoding <= 1'b0;
+  end
+
+  a_peel_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_code == `KUF_CMD_LOAD |-> !decoding)
+  else $error("array: LOAD after a growth phase with no PEEL in between");
+
+  // Completion bound: twice the longest path through the vertices plus two
+  // hops, each costing a tile's quiet time and a wait for the token tree, then
+  // the token and completion trees
+  localparam int ACK_WAIT = 8;
+  localparam int SEND_WAIT = ACK_WAIT + 4 * LINK_SLICES;
+  localparam int SCAN_WAIT = SEND_WAIT + 6;
+  localparam int TILE_QUIET = 3 * LAYERS * LAYERS * SCAN_WAIT;
+  localparam int TOKEN_DRAIN = LEVELS + 2 * NODES;
+  localparam int LONGEST_PATH = TILES * LAYERS - 1;
+  localparam int COMPLETION_BOUND =
+      (2 * LONGEST_PATH + 2) * (TILE_QUIET + TOKEN_DRAIN) + TOKEN_DRAIN + CPL_DEPTH;
+
+  wire input_event = cmd_valid || load_valid || acc_valid;
+
   // Bounded completion: with no input and no held token, activity ends within
-  // COMPLETION_BOUND cycles. The formal harness checks the same bound on the
-  // 3x3x4 instance. Other sizes use a loose bound of 64 cycles per vertex,
-  // which only catches a hang.
-  localparam int COMPLETION_BOUND = (TILES == 9 && LAYERS == 4) ? 64 : 64 * TILES * LAYERS;
+  // COMPLETION_BOUND cycles
   int unsigned idle_count;
   always_ff @(posedge clk) begin
-    if (!rst_n || cmd_valid || load_valid || acc_valid || (token_valid && !token_ready))
-      idle_count <= 0;
+    if (!rst_n || input_event || (token_valid && !token_ready)) idle_count <= 0;
     else if (idle_count < COMPLETION_BOUND) idle_count <= idle_count + 1;
   end
 
   a_bounded_completion :
   assert property (@(posedge clk) disable iff (!rst_n) idle_count >= COMPLETION_BOUND |-> !cpl_active);
 
+  // Inputs reach the tiles LEVELS cycles after the array ports
+  logic [LEVELS:0] input_delay;
+  always_ff @(posedge clk) begin
+    if (!rst_n) input_delay <= '0;
+    else input_delay <= {input_delay[LEVELS-1:0], input_event};
+  end
+  wire tile_input = input_event || (|input_delay);
+
+  // Per-tile progress, the twins of the tile proofs. While nothing arrives,
+  // an active tile takes its next scan within SCAN_WAIT cycles. The scan pick
+  // (take_scan) is read from inside each tile.
+
+  genvar progress_row;
+  genvar progress_slot;
+  generate
+    for (progress_row = 0; progress_row < ROWS; progress_row++) begin : g_progress_row
+      for (progress_slot = 0; progress_slot < SLOTS; progress_slot++) begin : g_progress
+        localparam int TILE = progress_row * SLOTS + progress_slot;
+        wire [LINKS-1:0] requests = li_req[TILE*LINKS+:LINKS];
+        wire held = tile_tok_valid[TILE] && !tile_tok_ready[TILE];
+        wire scan = kuf_tile_array.g_row[progress_row].g_slot[progress_slot].u_tile.take_scan;
+        int unsigned stall;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n || tile_input || (|requests) || held || !tile_cpl_active[TILE] || scan)
+            stall <= 0;
+          else if (stall < SCAN_WAIT) stall <= stall + 1;
+        end
+
+        a_scan_in_time :
+        assert property (@(posedge clk) disable iff (!rst_n) stall < SCAN_WAIT);
+      end
+    end
+  endgenerate
+
   // Four-phase handshake at every tile port, boundary cells included. These
   // are the concurrent twins of the handshake proof of the formal harness.
   genvar endpoint;
   generate
     for (endpoint = 0; endpoint < TILES * LINKS; endpoint++) begin : g_endpoint
-      wire [`KUF_MSG_W-1:0] out_data = lo_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W];
-      wire [`KUF_MSG_W-1:0] in_data = li_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W];
-
       a_out_req_rise :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(lo_req[endpoint]) |-> !$past(lo_ack[endpoint]));
       a_out_req_fall :
@@ -247,20 +351,26 @@ module kuf_array_checker #(
       a_in_ack_fall :
       assert property (@(posedge clk) disable iff (!rst_n) $fell(li_ack[endpoint]) |-> !$past(li_req[endpoint]));
 
-      // Known issue: in simulation these two fire one cycle after a request
-      // rises, while the same rule holds in the link checker on the same wires
-      // and in the formal proof. They stay out of the default build until the
-      // cause is found (make test-array-smoke-port-data).
-`ifdef KUF_ARRAY_PORT_DATA_CHECK
+      int unsigned serve_wait;
+      always_ff @(posedge clk) begin
+        if (!rst_n || tile_input || !li_req[endpoint] || li_ack[endpoint]) serve_wait <= 0;
+        else if (serve_wait < ACK_WAIT) serve_wait <= serve_wait + 1;
+      end
+
+      a_ack_in_time :
+      assert property (@(posedge clk) disable iff (!rst_n) serve_wait < ACK_WAIT);
+
+      // Data is taken straight from the port slices. With a net declared
+      // inside this loop as a copy, $past of the copy stayed 0 in the
+      // simulator, so the check failed although the port wires were stable.
       a_out_data_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
-          $past(lo_req[endpoint]) && !$past(lo_ack[endpoint]) |-> out_data == $past(out_data));
+          $past(lo_req[endpoint]) && !$past(lo_ack[endpoint])
+          |-> lo_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W] == $past(lo_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W]));
       a_in_data_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
-          $past(li_req[endpoint]) && !$past(li_ack[endpoint]) |-> in_data == $past(in_data));
-`else
-      wire unused_data = &{1'b0, out_data, in_data};
-`endif
+          $past(li_req[endpoint]) && !$past(li_ack[endpoint])
+          |-> li_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W] == $past(li_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W]));
     end
   endgenerate
 
@@ -301,14 +411,18 @@ bind kuf_tile_array kuf_array_checker #(
     .ACC_DEPTH  (ACC_DEPTH),
     .CPL_DEPTH  (CPL_DEPTH),
     .MIN_DEPTH  (MIN_DEPTH),
-    .LAYERS     (LAYERS)
+    .LAYERS     (LAYERS),
+    .LINK_SLICES(LINK_SLICES)
 ) u_array_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .cmd_valid      (cmd_valid),
+    .cmd_code       (cmd_code),
     .load_valid     (load_valid),
     .acc_valid      (acc_valid),
     .acc_op         (acc_op),
+    .acc_layer      (acc_layer),
+    .acc_tile       (acc_tile),
     .acc_resp_valid (acc_resp_valid),
     .token_valid    (token_valid),
     .token_ready    (token_ready),
