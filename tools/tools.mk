@@ -131,3 +131,30 @@ synth-pnr-array:
 pnr-array: synth-pnr-array
 	$(call pnr_run,array_d5,kuf_tile_array,array_d5,kuf_tile_array.f,-D KUF_ASAP7_CELLS \
 	  -G ROWS=6 -G SLOTS=2 -G LAYERS=10)
+
+# Concurrent twins of the formal proofs on Poppy: random decodes on the
+# 3x3x4 array with every bound checker, with link slices 0 and 3. Poppy
+# exits 1 on $error and on a failed assertion. The layer store has no reset,
+# so each run starts it from random two-state values of its own seed.
+
+POPPY             ?= poppy
+FORMAL_SIM_OUT    := $(BUILD)/formal_sim
+FORMAL_SIM_SEEDS  ?= 1 2 3
+FORMAL_SIM_SLICES ?= 0 3
+FORMAL_SIM_WINDOWS ?= 60
+FORMAL_SIM_FILES  := -Irtl/include -f rtl/kuf_tile_array.f rtl/checkers/kuf_array_checker.sv \
+  rtl/checkers/kuf_link_checker.sv rtl/checkers/kuf_tile_checker.sv \
+  dv/array_smoke/kuf_array_random_tb.sv
+
+.PHONY: formal-sim
+formal-sim:
+	@command -v $(POPPY) >/dev/null || { echo "formal-sim: simulator not found"; exit 1; }
+	@mkdir -p $(FORMAL_SIM_OUT)
+	@for slices in $(FORMAL_SIM_SLICES); do for seed in $(FORMAL_SIM_SEEDS); do \
+	  log=$(FORMAL_SIM_OUT)/slices$${slices}_seed$${seed}.log; \
+	  $(POPPY) sim $(FORMAL_SIM_FILES) --top kuf_array_random_tb -GLINK_SLICES=$$slices \
+	    --seed $$seed --two-state=random:$$seed --two-state-module kuf_tile_array \
+	    +seed=$$seed +windows=$(FORMAL_SIM_WINDOWS) > $$log 2>&1 \
+	    || { grep -v '^poppy: note' $$log | head -n 20; echo "formal-sim: failed, log in $$log"; exit 1; }; \
+	  grep -A1 '^array random' $$log || { echo "formal-sim: no summary in $$log"; exit 1; }; \
+	done; done
