@@ -127,6 +127,12 @@ repeated until growth ends, then PEEL. Each phase is defined below as one
 order-independent step, and the RTL may reach the result in any order of
 messages.
 
+PEEL must be issued between the last growth phase of one window and the LOAD
+of the next, even when nothing is left to peel. The array does not clear the
+state of its growth phases at LOAD, and without PEEL it was seen to report
+tokens for roots in layers that the new window never loaded. The window
+manager always issues PEEL first, and the array checker asserts the order.
+
 LOAD
 ~~~~
 
@@ -200,6 +206,64 @@ pending token reports), every token-tree node, and every parity toggle that
 has been issued but has not yet passed the target tile's pipeline. The
 retiming slices of the tile links only add latency and never change a
 result.
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+Once the inputs of the array rest (no command, load beat or access, and every
+token taken in the cycle it is offered), the completion root falls within
+
+``B = (2P + 2)(Q + D) + D + C``
+
+cycles, where ``P`` is the longest path through the vertices in hops, ``Q``
+the time a tile needs to finish its own work once nothing arrives, ``D`` the
+longest wait for the token tree and ``C`` the depth of the completion tree.
+With ``L`` layers, ``s`` retiming slices per link and the tree shape of the
+array:
+
+.. csv-table::
+   :header: Term, Rule, 3 x 3 x 4, 18 x 8 x 34
+
+   ``P``, "``TILES * L - 1``", 35, "4,895"
+   ``A``, "while the inputs rest, a tile acknowledges a request within ``A = 8`` cycles", 8, 8
+   ``S``, "while nothing arrives, an active tile takes its next scan within ``S = A + 4s + 6`` cycles", 14, 14
+   ``Q``, "``3 L^2 S``", 672, "48,552"
+   ``D``, "``LEVELS + 2 * NODES``", 10, 102
+   ``C``, "``KUF_CPL_DEPTH`` (``LEVELS``)", 2, 4
+   ``B``, "``(2P + 2)(Q + D) + D + C``", "49,116", "476,420,074"
+
+The values are for links without slices. With three slices ``S`` is 26 and
+``B`` is 90,588 at 3 x 3 x 4.
+
+We count hops as follows. In MERGE the smallest ID of a component sits on
+its own vertex from the start. The first message of the phase reaches that
+vertex after at most ``P`` hops, the vertex answers every larger root it
+receives, and its ID then reaches every other vertex after at most ``P``
+more hops. Two further hops carry the last messages with a larger root and
+their answers. ODD passes the odd flag along at most ``P`` hops and GROW
+sends one message per grown edge, and neither phase answers a message.
+
+A hop costs at most ``Q + D``. While nothing arrives, a tile makes at most
+``3 L^2`` scans, because each of its ``L`` vertices scans once for its own
+work, once for every smaller root it adopts from the other layers (at most
+``L - 1``), and once for every larger root it answers (at most ``L - 1`` from
+each time neighbour). Each scan starts within ``S`` cycles, and ``S`` holds
+the acknowledge of the neighbour (``A``), the extra latency of the slices in
+both directions and the pipeline. A token report can wait ``D`` cycles for a
+free token-tree node. After the last tile is quiet the token tree empties
+within ``D`` cycles and the completion tree within ``C``.
+
+``A`` and ``S`` at ``s = 0`` are proved on the interior tile (row 1, slot 1)
+of the 3 x 3 x 4 array, and the completion-tree term on the whole array
+(``make formal-completion``). Neither the tile's job pick nor its handshake
+depends on the size of the array, so the full-size column uses the same
+``A`` and ``S``. The hop count and the scan count are the argument above,
+and the whole bound is asserted in simulation.
+
+The bound is far above what decodes take, because every term is a worst
+case. The longest activity after the last input seen in random decodes on
+3 x 3 x 4 was 73 cycles without slices and 100 with three
+(``make formal-sim``).
 
 Peeling
 -------

@@ -117,6 +117,59 @@ for every expected record.
    stagger_rule, none, "checks every STAGGER value against the shared round count"
    latency, none, "prints the window latency percentiles"
 
+Formal proofs
+-------------
+
+``make formal`` proves the tile-link handshake, root monotonicity and the
+parts of bounded completion on the 3 x 3 x 4 array without link slices, with
+SymbiYosys (``formal/kuf_array.sby`` and ``formal/kuf_tile.sby``). The
+harnesses (``rtl/formal/``) leave every input free within the rules the
+window manager keeps: one legal configuration held from reset, LOAD first
+with every layer in order, PEEL between a decode and the next LOAD, commands
+only after the completion rule has seen the array quiet, and never a load
+and an access in one cycle. The tile harness drives one interior tile (row 1,
+slot 1) and lets its neighbours do anything the four-phase order allows, as
+long as they acknowledge within 8 cycles while the inputs rest, which
+``tile_ack`` proves of every tile as a receiver. The prover takes one
+immediate assertion per property, and the layer stores are clock gated, so
+every task runs with multiple clocks at two solver steps per cycle.
+
+.. csv-table::
+   :header: Target, Property, Engine, Depth, Wall time, Result
+
+   formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included", smtbmc yices (k-induction), 8 steps (4 cycles), 147 s, proved
+   formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 65 s, proved
+   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 66 s, proved
+   formal-tile_ack, "a tile acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 104 s, proved
+   formal-tile_progress, "an active tile with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 81 s, proved
+   formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, 60 steps, 130 s, reached
+   formal-reach_root, "a root falls (must fail)", abc bmc3, 60 steps, 125 s, reached
+   formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, 80 steps, 142 s, reached
+   formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, 60 steps, 11 s, reached
+
+``make formal-completion`` runs the three completion parts. The
+specification's completion bound combines them with the hop and scan counts,
+which are argued there and not proved. The earlier global bounded-response
+task of the array (BMC to 150 steps) did not decide within 30 minutes, and a
+per-tile bound on the quiet time (96 cycles) was still undecided after 7
+minutes of abc pdr, so neither is in the target. Every task fails on a
+timeout (600 s) or an unknown result. The whole target took 5 minutes of
+wall time and 3 minutes 19 seconds of user CPU with ``make -j3 formal`` on
+the shared project machine, and the wall times above come from that run.
+
+Each proved property also stands as a concurrent assertion in the bound
+checkers: the handshake in the link checker and the array checker, root
+monotonicity in the tile checker and, through the access bus, in the array
+checker, and the completion tree, the acknowledge and scan bounds and the
+whole completion bound in the array checker. ``make formal-sim`` runs them in
+the simulator on the same array under random stimulus: random decodes with
+random configurations, dense and sparse erasures, held tokens, reads mixed
+into every phase, rests of up to the whole completion bound, and a random
+initial layer store, over three seeds with link slices 0 and 3. It fails on
+any failed assertion or a phase watchdog. The last run passed all six
+(about 3 minutes), and each of the new assertions was seen to fire on a copy
+of the checker with its bound tightened or its comparison reversed.
+
 Corner cases of the requirements
 --------------------------------
 
