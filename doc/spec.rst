@@ -128,10 +128,10 @@ order-independent step, and the RTL may reach the result in any order of
 messages.
 
 PEEL must be issued between the last growth phase of one window and the LOAD
-of the next, even when nothing is left to peel. The array does not clear the
-state of its growth phases at LOAD, and without PEEL it was seen to report
-tokens for roots in layers that the new window never loaded. The window
-manager always issues PEEL first, and the array checker asserts the order.
+of the next, even when nothing is left to peel. Without it the array was
+seen to end the next window's MERGE with parity set on roots that hold no
+defect. The window manager always issues PEEL first, and the array checker
+asserts the order.
 
 LOAD
 ~~~~

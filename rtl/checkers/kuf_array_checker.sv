@@ -254,9 +254,9 @@ module kuf_array_checker #(
   else $error("array: root of layer %0d tile %0d read as %0d after %0d", answer_layer, answer_tile,
               answer_root, seen_root[answer_layer][answer_tile]);
 
-  // PEEL between a decode and the next LOAD. Without it the array was seen
-  // to report tokens for roots in layers the new window never loaded, and the
-  // window manager always issues PEEL first.
+  // PEEL between a decode and the next LOAD. Without it the next MERGE was
+  // seen to leave parity on roots that hold no defect, and the window manager
+  // always issues PEEL first.
   logic decoding;
   always_ff @(posedge clk) begin
     if (!rst_n) decoding <= 1'b0;
