@@ -1,8 +1,7 @@
 # Formal proofs of the tile array (3x3x4): make formal
 #
-# Bounded completion is proved in three parts, the completion tree on the
-# array and the receive and scan bounds on one tile. The specification's
-# completion section derives the array's bound from them.
+# Bounded completion is proved in three parts: the completion tree on the
+# array, and the acknowledge and scan bounds on one tile.
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_ARRAY_TASKS := handshake root completion_tree reach_message reach_root reach_completion
