@@ -167,8 +167,10 @@ random configurations, dense and sparse erasures, held tokens, reads mixed
 into every phase, rests of up to the whole completion bound, and a random
 initial layer store, over three seeds with link slices 0 and 3. It fails on
 any failed assertion or a phase watchdog. The last run passed all six
-(about 3 minutes), and each of the new assertions was seen to fire on a copy
-of the checker with its bound tightened or its comparison reversed.
+(about 3 minutes). The scan, acknowledge, read-root and completion-bound
+assertions were each seen to fire on a copy of the checker with the bound
+tightened or the comparison reversed, and the PEEL rule on a copy of the
+testbench that skips every second PEEL.
 
 Corner cases of the requirements
 --------------------------------
