@@ -29,10 +29,15 @@ ci:
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
+# A build may name another file list (LINT_LIST_), parameters (LINT_PARAMS_)
+# and waivers of its own (LINT_WAIVERS_)
+lint_list = rtl/$(or $(LINT_LIST_$(1)),$(1)).f
+
 lint-%:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/waivers.vlt -f rtl/$*.f --top-module $(LINT_TOP_$*)
-	$(SLANG) -q -Irtl/include -f rtl/$*.f --top $(LINT_TOP_$*)
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/waivers.vlt $(LINT_WAIVERS_$*) \
+	  -f $(call lint_list,$*) --top-module $(LINT_TOP_$*) $(LINT_PARAMS_$*)
+	$(SLANG) -q -Irtl/include -f $(call lint_list,$*) --top $(LINT_TOP_$*) $(LINT_PARAMS_$*)
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

@@ -6,13 +6,41 @@
 
 namespace kuf {
 
+int BuildSize::tree_depth() const {
+  int depth = 1;
+  for (int span = 4; span < tiles(); span *= 4) ++depth;
+  return depth;
+}
+
+std::string BuildSize::check() const {
+  if (max_distance < kDistanceMin || max_distance > kDistanceMax || max_distance % 2 == 0) {
+    return "built distance must be odd, 3 to 17";
+  }
+  if (max_window < kWindowMin || max_window > kWindowMax || max_window % 2 != 0) {
+    return "built window must be even, 2 to 34";
+  }
+  return "";
+}
+
+Config Config::reset_for(const BuildSize& build) {
+  Config config;
+  config.build = build;
+  config.distance = build.max_distance;
+  config.window = build.max_window;
+  return config;
+}
+
 std::string Config::check() const {
+  const std::string build_fault = build.check();
+  if (!build_fault.empty()) return build_fault;
   if (distance < kDistanceMin || distance > kDistanceMax || distance % 2 == 0) {
     return "distance must be odd, 3 to 17";
   }
+  if (distance > build.max_distance) return "distance above the built size";
   if (window < kWindowMin || window > kWindowMax || window % 2 != 0) {
     return "window must be even, 2 to 34";
   }
+  if (window > build.max_window) return "window above the built size";
   if (streams < 1 || streams > kStreams) return "streams must be 1 to 4";
   if (streams > 1 && distance > kSmallDistanceMax) {
     return "more than one stream needs distance 9 or below";
@@ -50,7 +78,7 @@ std::string word_to_string(uint32_t word) {
   return out.str();
 }
 
-Model::Model(const Config& config) {
+Model::Model(const Config& config) : build_(config.build) {
   if (!config.valid()) throw ModelError("model: invalid initial config: " + config.check());
   current_ = std::make_shared<Config>(config);
   reset();
@@ -58,7 +86,7 @@ Model::Model(const Config& config) {
 }
 
 void Model::reset() {
-  current_ = std::make_shared<Config>();
+  current_ = std::make_shared<Config>(Config::reset_for(build_));
   pending_.reset();
   for (int s = 0; s < kStreams; ++s) {
     streams_[s] = Stream();
@@ -92,7 +120,9 @@ void Model::advance_to(uint64_t cycle) {
   phase_g_ = static_cast<int>((g + advances) % half);
 }
 
-bool Model::write_config(const Config& config) {
+bool Model::write_config(const Config& written) {
+  Config config = written;
+  config.build = build_;
   if (!config.valid()) return false;
   if (!config.same_format(*current_)) {
     pending_ = std::make_shared<Config>(config);
@@ -135,7 +165,7 @@ void Model::push_round(int stream, const RoundInput& round) {
   apply_pending();
   const Config& config = *current_;
   if (stream >= config.streams) throw ModelError("push_round: stream above the stream count");
-  const Geometry geometry(config.distance);
+  const Geometry geometry(config.distance, build_);
   const size_t stabilizers = static_cast<size_t>(geometry.code_tiles());
   if (round.x.size() != stabilizers || round.z.size() != stabilizers) {
     throw ModelError("push_round: stabilizer vectors must hold (d*d-1)/2 bits");
@@ -227,7 +257,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
   Stream& st = streams_[stream];
   const Config config = *st.rounds.front().epoch;
   const int d = config.distance;
-  const Geometry geometry(d);
+  const Geometry geometry(d, build_);
   const bool first_of_run = st.first_window;
   if (first_of_run) {
     for (int pauli = 0; pauli < 2; ++pauli) st.frame[pauli].assign(d * d, 0);
@@ -243,6 +273,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     spec.commit_layers = commit_layers;
     spec.final = final;
     spec.code_capacity = config.code_capacity;
+    spec.build = build_;
     for (size_t l = 0; l < layers; ++l) {
       spec.defects.push_back(st.rounds[l].events[basis]);
       if (!config.erasure) continue;
@@ -274,7 +305,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
       rec.mask.assign(d * d, 0);
       for (int a = 0; a < d; ++a) {
         for (int c = 0; c < d; ++c) {
-          if (result.masks[l][a * kDataCols + c]) rec.mask[geometry.physical_index(b, a, c)] = 1;
+          if (result.masks[l][a * geometry.data_cols() + c]) rec.mask[geometry.physical_index(b, a, c)] = 1;
         }
       }
       bool flip = false;

@@ -14,7 +14,9 @@
 
 namespace kuf {
 
-// Array geometry and word fields, mirrored from the shared RTL header
+// Full-size array and word fields, mirrored from the shared RTL header. A
+// smaller build numbers its tiles with its own slot count (BuildSize), and
+// the full-size figures bound the storage.
 constexpr int kRows = 18;
 constexpr int kSlots = 8;
 constexpr int kTiles = 144;
@@ -62,6 +64,24 @@ class ModelError : public std::runtime_error {
   explicit ModelError(const std::string& what) : std::runtime_error(what) {}
 };
 
+// Largest distance and window of a build, and the array sizes that follow
+struct BuildSize {
+  int max_distance = kDistanceMax;
+  int max_window = kWindowMax;
+
+  int rows() const { return max_distance + 1; }
+  int slots() const { return (max_distance - 1) / 2; }
+  int tiles() const { return rows() * slots(); }
+  int data_cols() const { return max_distance; }
+  int tree_depth() const;  // ceil(log4(tiles)), at least 1
+
+  // Empty when the build is one the RTL supports
+  std::string check() const;
+  bool operator==(const BuildSize& o) const {
+    return max_distance == o.max_distance && max_window == o.max_window;
+  }
+};
+
 // Run-time configuration (the CONFIG register plus the round period)
 struct Config {
   int distance = 17;
@@ -72,6 +92,10 @@ struct Config {
   int streams = 1;
   bool logical_output = false;
   uint32_t round_period = 575;
+  BuildSize build;
+
+  // The reset set of a build: its largest distance and window
+  static Config reset_for(const BuildSize& build);
 
   // Empty when valid, else the reason BAD_CONFIG is raised
   std::string check() const;
@@ -82,9 +106,13 @@ struct Config {
 // Tile roles, neighbours and data positions of one distance
 class Geometry {
  public:
-  explicit Geometry(int distance);
+  explicit Geometry(int distance, const BuildSize& build = BuildSize());
 
   int distance() const { return distance_; }
+  const BuildSize& build() const { return build_; }
+  int slots() const { return build_.slots(); }
+  int tiles() const { return build_.tiles(); }
+  int data_cols() const { return build_.data_cols(); }
   int code_tiles() const { return static_cast<int>(order_.size()); }
   bool in_code(int tile) const { return in_code_[tile]; }
 
@@ -97,18 +125,19 @@ class Geometry {
   int tile_of_index(int index) const { return order_[index]; }
   int index_of_tile(int tile) const { return index_[tile]; }
 
-  // Array data position a * 17 + b of physical qubit (r, c) in a basis
+  // Array data position a * data_cols() + b of physical qubit (r, c) in a basis
   int array_position(Basis basis, int r, int c) const;
   // Physical index r * d + c of array data position (a, b)
   int physical_index(Basis basis, int a, int b) const;
 
-  // Tiles whose stabilizer contains array data position a * 17 + b
+  // Tiles whose stabilizer contains array data position a * data_cols() + b
   const std::vector<int>& tiles_of_position(int position) const {
     return position_tiles_[position];
   }
 
  private:
   int distance_;
+  BuildSize build_;
   std::array<bool, kTiles> in_code_{};
   std::array<std::array<Role, kLinks>, kTiles> role_{};
   std::array<std::array<int, kLinks>, kTiles> neighbour_{};
@@ -126,13 +155,14 @@ struct WindowSpec {
   bool final = true;
   bool code_capacity = false;
   std::vector<TileBits> defects;   // per layer, tile order
-  std::vector<DataBits> erasures;  // per layer, array data positions (a * 17 + b); may be empty
+  std::vector<DataBits> erasures;  // per layer, array data positions (a * data_cols + b); may be empty
+  BuildSize build;
 };
 
 struct PhaseState {
   Phase phase;
   int step;  // growth step the phase belongs to (LOAD and the first MERGE are step 0)
-  std::vector<uint32_t> words;  // layer * 144 + tile, 24-bit word layout
+  std::vector<uint32_t> words;  // layer * tiles + tile, 24-bit word layout
   bool odd_exists;  // after MERGE: some cluster with a non-zero root is odd
 };
 
@@ -195,12 +225,13 @@ class WindowDecoder {
   int peel_max_depth() const { return peel_max_depth_; }
 
  private:
-  int vertex(int layer, int tile) const { return layer * kTiles + tile; }
+  int vertex(int layer, int tile) const { return layer * tiles_ + tile; }
   void record(Phase phase);
   void components(std::vector<int>& root_of, std::vector<uint8_t>& parity_of) const;
 
   WindowSpec spec_;
   Geometry geometry_;
+  int tiles_;
   bool keep_phases_;
   int vertices_;
   int step_ = 0;
@@ -266,6 +297,7 @@ class Model {
   // CONFIG write: false (BAD_CONFIG) leaves everything unchanged
   bool write_config(const Config& config);
   bool format_pending() const { return pending_ != nullptr; }
+  const BuildSize& build() const { return build_; }
   const Config& config() const { return *current_; }
 
   // Ingest events in the order the block sees them
@@ -320,6 +352,7 @@ class Model {
   void try_windows(int stream);
   void decode_window(int stream, size_t layers, int commit_layers, bool final);
 
+  BuildSize build_;
   std::shared_ptr<Config> current_;
   std::shared_ptr<Config> pending_;
   std::array<Stream, kStreams> streams_;

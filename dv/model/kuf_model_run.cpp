@@ -183,7 +183,7 @@ int run_accuracy(const Options& o) {
   return met ? 0 : 1;
 }
 
-// Depth constants of the array, read from the shared RTL header
+// Tile pipeline depth, read from the shared RTL header
 std::map<std::string, int> read_defs(const std::string& path) {
   std::ifstream in(path);
   if (!in) {
@@ -197,12 +197,9 @@ std::map<std::string, int> read_defs(const std::string& path) {
     std::smatch m;
     if (std::regex_match(line, m, line_re)) defs[m[1]] = std::stoi(m[2]);
   }
-  for (const char* name : {"KUF_CMD_DEPTH", "KUF_TILE_PIPE_DEPTH", "KUF_CPL_DEPTH",
-                           "KUF_ACC_DEPTH", "KUF_MIN_DEPTH", "KUF_TOKEN_DEPTH"}) {
-    if (!defs.count(name)) {
-      std::fprintf(stderr, "estimate: %s missing from %s\n", name, path.c_str());
-      std::exit(1);
-    }
+  if (!defs.count("KUF_TILE_PIPE_DEPTH")) {
+    std::fprintf(stderr, "estimate: KUF_TILE_PIPE_DEPTH missing from %s\n", path.c_str());
+    std::exit(1);
   }
   return defs;
 }
@@ -248,9 +245,9 @@ double percentile(std::vector<int> values, double q) {
 
 int run_estimate(const Options& o) {
   const auto defs = read_defs(o.defs);
-  const CostModel cost{defs.at("KUF_CMD_DEPTH"), defs.at("KUF_TILE_PIPE_DEPTH"),
-                       defs.at("KUF_CPL_DEPTH"), defs.at("KUF_ACC_DEPTH"),
-                       defs.at("KUF_MIN_DEPTH"), defs.at("KUF_TOKEN_DEPTH")};
+  // Every tree of the full-size array is ceil(log4(144)) registers deep
+  const int depth = BuildSize().tree_depth();
+  const CostModel cost{depth, defs.at("KUF_TILE_PIPE_DEPTH"), depth, depth, depth, depth};
   const double p = o.p < 0 ? 0.001 : o.p;
   Config config;
   config.distance = o.distance;

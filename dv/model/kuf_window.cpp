@@ -13,9 +13,9 @@ bool x_stabilizer(int distance, int i, int j) {
   return i >= 0 && i <= distance && j >= 1 && j <= distance - 1 && ((i + j) % 2 == 0);
 }
 
-int tile_of_plaquette(int i, int j) {
+int tile_of_plaquette(int slots, int i, int j) {
   int slot = (j - 1 - ((i % 2 == 0) ? 1 : 0)) / 2;
-  return i * kSlots + slot;
+  return i * slots + slot;
 }
 
 std::string where(int layer, int tile) {
@@ -26,16 +26,21 @@ std::string where(int layer, int tile) {
 
 }  // namespace
 
-Geometry::Geometry(int distance) : distance_(distance) {
-  if (distance < kDistanceMin || distance > kDistanceMax || distance % 2 == 0) {
+Geometry::Geometry(int distance, const BuildSize& build) : distance_(distance), build_(build) {
+  if (!build.check().empty()) throw ModelError("geometry: " + build.check());
+  if (distance < kDistanceMin || distance > build.max_distance || distance % 2 == 0) {
     throw ModelError("bad distance " + std::to_string(distance));
   }
+  const int slots = build.slots();
+  const int data_rows = build.max_distance;
+  const int data_cols = build.data_cols();
   position_tiles_.assign(kDataBits, {});
   index_.fill(-1);
+  in_code_.fill(false);
   const int slots_used = (distance - 3) / 2 + 1;
-  for (int tile = 0; tile < kTiles; ++tile) {
-    const int r = tile / kSlots;
-    const int m = tile % kSlots;
+  for (int tile = 0; tile < build.tiles(); ++tile) {
+    const int r = tile / slots;
+    const int m = tile % slots;
     const int i = r;
     const int j = 2 * m + 1 + ((r % 2 == 0) ? 1 : 0);
     in_code_[tile] = r <= distance && m < slots_used;
@@ -46,8 +51,8 @@ Geometry::Geometry(int distance) : distance_(distance) {
     for (int port = 0; port < kLinks; ++port) {
       const int a = i + qubit_di[port];
       const int b = j + qubit_dj[port];
-      const bool in_array = a >= 0 && a < kDataRows && b >= 0 && b < kDataCols;
-      data_[tile][port] = in_array ? a * kDataCols + b : -1;
+      const bool in_array = a >= 0 && a < data_rows && b >= 0 && b < data_cols;
+      data_[tile][port] = in_array ? a * data_cols + b : -1;
       neighbour_[tile][port] = -1;
       role_[tile][port] = kRoleOff;
       if (!in_code_[tile]) continue;
@@ -57,7 +62,7 @@ Geometry::Geometry(int distance) : distance_(distance) {
       const int oj = j + other_dj[port];
       if (x_stabilizer(distance, oi, oj)) {
         role_[tile][port] = kRoleNeighbour;
-        neighbour_[tile][port] = tile_of_plaquette(oi, oj);
+        neighbour_[tile][port] = tile_of_plaquette(slots, oi, oj);
       } else {
         role_[tile][port] = kRoleBoundary;
       }
@@ -74,8 +79,8 @@ Geometry::Geometry(int distance) : distance_(distance) {
 }
 
 int Geometry::array_position(Basis basis, int r, int c) const {
-  if (basis == Basis::Z) return (distance_ - 1 - c) * kDataCols + r;
-  return r * kDataCols + c;
+  if (basis == Basis::Z) return (distance_ - 1 - c) * data_cols() + r;
+  return r * data_cols() + c;
 }
 
 int Geometry::physical_index(Basis basis, int a, int b) const {
@@ -84,8 +89,11 @@ int Geometry::physical_index(Basis basis, int a, int b) const {
 }
 
 WindowDecoder::WindowDecoder(const WindowSpec& spec, bool keep_phases)
-    : spec_(spec), geometry_(spec.distance), keep_phases_(keep_phases) {
-  if (spec_.layers < 1 || spec_.layers > kMaxLayers) {
+    : spec_(spec),
+      geometry_(spec.distance, spec.build),
+      tiles_(spec.build.tiles()),
+      keep_phases_(keep_phases) {
+  if (spec_.layers < 1 || spec_.layers > spec_.build.max_window) {
     throw ModelError("window: bad layer count " + std::to_string(spec_.layers));
   }
   if (spec_.commit_layers < 0 || spec_.commit_layers > spec_.layers) {
@@ -97,7 +105,7 @@ WindowDecoder::WindowDecoder(const WindowSpec& spec, bool keep_phases)
   if (!spec_.erasures.empty() && static_cast<int>(spec_.erasures.size()) != spec_.layers) {
     throw ModelError("window: erasures must be empty or one entry per layer");
   }
-  vertices_ = spec_.layers * kTiles;
+  vertices_ = spec_.layers * tiles_;
 }
 
 Role WindowDecoder::role(int layer, int tile, int port) const {
@@ -115,9 +123,9 @@ int WindowDecoder::neighbour_id(int layer, int tile, int port) const {
   const Role r = role(layer, tile, port);
   if (r == kRoleOff) return -1;
   if (r == kRoleBoundary) return 0;
-  if (port < kLinks) return 1 + layer * kTiles + geometry_.neighbour(tile, port);
-  if (port == kPortUp) return 1 + (layer + 1) * kTiles + tile;
-  return 1 + (layer - 1) * kTiles + tile;
+  if (port < kLinks) return 1 + layer * tiles_ + geometry_.neighbour(tile, port);
+  if (port == kPortUp) return 1 + (layer + 1) * tiles_ + tile;
+  return 1 + (layer - 1) * tiles_ + tile;
 }
 
 bool WindowDecoder::fully_grown(int layer, int tile, int port) const {
@@ -154,7 +162,7 @@ void WindowDecoder::record(Phase phase) {
   state.odd_exists = odd_exists_;
   state.words.resize(vertices_);
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < kTiles; ++t) state.words[vertex(l, t)] = word(l, t);
+    for (int t = 0; t < tiles_; ++t) state.words[vertex(l, t)] = word(l, t);
   }
   phases_.push_back(std::move(state));
 }
@@ -169,7 +177,7 @@ void WindowDecoder::load() {
   busy_.assign(vertices_, 0);
   cluster_parity_.assign(vertices_, 0);
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       const int v = vertex(l, t);
       root_[v] = static_cast<uint32_t>(v + 1);
       if (spec_.defects[l][t] && !geometry_.in_code(t)) {
@@ -186,7 +194,7 @@ void WindowDecoder::load() {
                          std::to_string(position));
       }
     }
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       if (!geometry_.in_code(t)) continue;
       const int v = vertex(l, t);
       for (int port = 0; port < kLinks; ++port) {
@@ -226,7 +234,7 @@ void WindowDecoder::components(std::vector<int>& root_of,
     if (a != b) parent[a] = b;
   };
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       if (!geometry_.in_code(t)) continue;
       const int v = vertex(l, t);
       for (int port = 0; port < kPorts; ++port) {
@@ -262,8 +270,8 @@ int WindowDecoder::cluster_hops(const std::vector<int>& root_of, bool odd_only) 
   queue.reserve(vertices_);
   for (int v = 0; v < vertices_; ++v) {
     if (odd_only && !parity_[v]) continue;
-    const int layer = v / kTiles;
-    const int tile = v % kTiles;
+    const int layer = v / tiles_;
+    const int tile = v % tiles_;
     bool source = root_of[v] == v + 1;
     if (root_of[v] == 0) {
       for (int port = 0; port < kPorts && !source; ++port) {
@@ -278,8 +286,8 @@ int WindowDecoder::cluster_hops(const std::vector<int>& root_of, bool odd_only) 
   int hops = 0;
   for (size_t head = 0; head < queue.size(); ++head) {
     const int v = queue[head];
-    const int layer = v / kTiles;
-    const int tile = v % kTiles;
+    const int layer = v / tiles_;
+    const int tile = v % tiles_;
     for (int port = 0; port < kPorts; ++port) {
       if (!fully_grown(layer, tile, port)) continue;
       const int id = neighbour_id(layer, tile, port);
@@ -298,16 +306,16 @@ bool WindowDecoder::merge() {
   std::vector<uint8_t> parity_of;
   components(root_of, parity_of);
   int tokens = 0;
-  std::vector<int> work(kTiles, 0);
+  std::vector<int> work(tiles_, 0);
   for (int v = 0; v < vertices_; ++v) {
     const uint32_t next = static_cast<uint32_t>(root_of[v]);
     if (next > root_[v]) {
       std::ostringstream out;
-      out << "root increased at " << where(v / kTiles, v % kTiles) << " from " << root_[v]
+      out << "root increased at " << where(v / tiles_, v % tiles_) << " from " << root_[v]
           << " to " << next;
       throw ModelError(out.str());
     }
-    if (next != root_[v]) ++work[v % kTiles];
+    if (next != root_[v]) ++work[v % tiles_];
     if (root_[v] == static_cast<uint32_t>(v + 1) && parity_[v] && next != root_[v] && next != 0) {
       ++tokens;
     }
@@ -331,10 +339,10 @@ bool WindowDecoder::merge() {
 
 void WindowDecoder::odd() {
   std::fill(busy_.begin(), busy_.end(), 0);
-  std::vector<int> work(kTiles, 0);
+  std::vector<int> work(tiles_, 0);
   for (int v = 0; v < vertices_; ++v) {
     parity_[v] = (root_[v] != 0 && cluster_parity_[v]) ? 1 : 0;
-    work[v % kTiles] += parity_[v];
+    work[v % tiles_] += parity_[v];
   }
   if (measure_costs_) {
     std::vector<int> root_of(root_.begin(), root_.end());
@@ -349,9 +357,9 @@ void WindowDecoder::grow() {
   const std::vector<uint8_t> old_half = half_;
   const std::vector<uint8_t> old_bhalf = bhalf_;
   const std::vector<uint8_t> odd_flag = parity_;
-  std::vector<int> work(kTiles, 0);
+  std::vector<int> work(tiles_, 0);
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       const int v = vertex(l, t);
       if (!odd_flag[v]) continue;
       ++work[t];
@@ -376,7 +384,7 @@ void WindowDecoder::grow() {
   // Busy at both ends of every changed edge
   std::fill(busy_.begin(), busy_.end(), 0);
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       const int v = vertex(l, t);
       const uint8_t changed = half_[v] ^ old_half[v];
       if (!changed && bhalf_[v] == old_bhalf[v]) continue;
@@ -414,7 +422,7 @@ void WindowDecoder::peel() {
   edges_.clear();
   for (;;) {
     int start = -1;
-    for (int v = 0; v < commit * kTiles; ++v) {
+    for (int v = 0; v < commit * tiles_; ++v) {
       if (defect_[v] && !visited[v]) {
         start = v;
         break;
@@ -431,8 +439,8 @@ void WindowDecoder::peel() {
       list.push_back({-1, -1, -1, 0, 0});
       for (int v = 0; v < vertices_; ++v) {
         if (visited[v]) continue;
-        const int l = v / kTiles;
-        const int t = v % kTiles;
+        const int l = v / tiles_;
+        const int t = v % tiles_;
         for (int port = 0; port < kPorts; ++port) {
           if (role(l, t, port) == kRoleBoundary && fully_grown(l, t, port)) {
             list.push_back({v, 0, port, defect_[v], 1});
@@ -445,8 +453,8 @@ void WindowDecoder::peel() {
     for (size_t k = 0; k < list.size(); ++k) {
       if (list[k].vertex < 0) continue;
       const int v = list[k].vertex;
-      const int l = v / kTiles;
-      const int t = v % kTiles;
+      const int l = v / tiles_;
+      const int t = v % tiles_;
       std::vector<std::pair<int, int>> order;
       for (int port = 0; port < kPorts; ++port) {
         if (fully_grown(l, t, port)) order.push_back({neighbour_id(l, t, port), port});
@@ -469,7 +477,7 @@ void WindowDecoder::peel() {
     for (size_t k = list.size() - 1; k >= 1; --k) {
       if (!list[k].defect) continue;
       const int v = list[k].vertex;
-      edges_.push_back({v / kTiles, v % kTiles, list[k].port});
+      edges_.push_back({v / tiles_, v % tiles_, list[k].port});
       list[list[k].parent].defect ^= 1;
     }
     if (list[0].vertex >= 0 && list[0].defect) {
@@ -508,10 +516,10 @@ void WindowDecoder::check_invariants() const {
   components(root_of, parity_of);
   for (int v = 0; v < vertices_; ++v) {
     if (root_of[v] != 0 && parity_of[v]) {
-      throw ModelError("odd cluster at completion, " + where(v / kTiles, v % kTiles));
+      throw ModelError("odd cluster at completion, " + where(v / tiles_, v % tiles_));
     }
     if (static_cast<uint32_t>(root_of[v]) != root_[v]) {
-      throw ModelError("stale root at completion, " + where(v / kTiles, v % kTiles));
+      throw ModelError("stale root at completion, " + where(v / tiles_, v % tiles_));
     }
   }
 
@@ -532,13 +540,13 @@ void WindowDecoder::check_invariants() const {
     const uint8_t expected = visited_[v] ? defect_[v] : 0;
     if (syndrome[v] != expected) {
       throw ModelError("peeled correction does not match the defects at " +
-                       where(v / kTiles, v % kTiles));
+                       where(v / tiles_, v % tiles_));
     }
   }
   const int commit = spec_.commit_layers;
 
   // Committed correction against committed detection events
-  std::vector<std::vector<uint8_t>> time_flip(commit, std::vector<uint8_t>(kTiles, 0));
+  std::vector<std::vector<uint8_t>> time_flip(commit, std::vector<uint8_t>(tiles_, 0));
   for (const PeelEdge& e : edges_) {
     if (e.port < kLinks) continue;
     if (role(e.layer, e.tile, e.port) != kRoleNeighbour) continue;
@@ -546,7 +554,7 @@ void WindowDecoder::check_invariants() const {
     if (lower < commit) time_flip[lower][e.tile] ^= 1;
   }
   for (int l = 0; l < commit; ++l) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       if (!geometry_.in_code(t)) continue;
       uint8_t s = time_flip[l][t];
       if (l > 0) s ^= time_flip[l - 1][t];
@@ -560,7 +568,7 @@ void WindowDecoder::check_invariants() const {
     }
   }
   if (commit > 0 && commit < spec_.layers) {
-    for (int t = 0; t < kTiles; ++t) {
+    for (int t = 0; t < tiles_; ++t) {
       if (result_.writeback[t] != static_cast<bool>(time_flip[commit - 1][t])) {
         throw ModelError("write-back differs from the crossing time edges");
       }
@@ -574,7 +582,7 @@ void WindowDecoder::run() {
   while (merge()) {
     odd();
     grow();
-    if (++guard > 4 * kMaxLayers * kTiles) throw ModelError("growth does not terminate");
+    if (++guard > 4 * kMaxLayers * tiles_) throw ModelError("growth does not terminate");
   }
   peel();
   commit();

@@ -580,6 +580,103 @@ void test_streams() {
   }
 }
 
+// Results for one distance and window do not depend on the built size
+void test_build_sizes() {
+  const BuildSize builds[3] = {BuildSize(), BuildSize{9, 18}, BuildSize{5, 10}};
+  std::mt19937_64 rng(0x6275696c64);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int compared = 0;
+  int marked = 0;
+  for (int trial = 0; trial < 120; ++trial) {
+    Config config;
+    config.distance = (trial % 2) == 0 ? 3 : 5;
+    config.window = 2 + 2 * static_cast<int>(rng() % 5);
+    config.code_capacity = (trial % 5) == 4;
+    config.erasure = (trial % 3) == 2;
+    config.streams = 1 + static_cast<int>(trial % 3);
+    config.basis = static_cast<Basis>(trial % 3);
+    std::vector<Model> models;
+    for (const BuildSize& build : builds) {
+      Config sized = config;
+      sized.build = build;
+      models.emplace_back(sized);
+    }
+    const int d = config.distance;
+    const Geometry geometry(d);
+    std::vector<uint8_t> errors[2];
+    for (int stream = 0; stream < config.streams; ++stream) {
+      const int rounds = 1 + static_cast<int>(rng() % 30);
+      errors[0].assign(d * d, 0);
+      errors[1].assign(d * d, 0);
+      for (int r = 0; r < rounds; ++r) {
+        RoundInput round = zero_round(d, config.erasure, r == rounds - 1);
+        for (int b = 0; b < 2; ++b) {
+          for (int q = 0; q < d * d; ++q) {
+            if (unit(rng) < 0.04) errors[b][q] ^= 1;
+          }
+        }
+        if (config.erasure) {
+          for (int q = 0; q < d * d; ++q) round.erasure[q] = unit(rng) < 0.05;
+        }
+        round.x = raw_syndrome(geometry, Basis::X, errors[0]);
+        round.z = raw_syndrome(geometry, Basis::Z, errors[1]);
+        for (Model& model : models) model.push_round(stream, round);
+      }
+    }
+    for (int stream = 0; stream < config.streams; ++stream) {
+      Record first;
+      while (models[0].pop_record(stream, first)) {
+        for (size_t m = 1; m < models.size(); ++m) {
+          Record other;
+          const bool popped = models[m].pop_record(stream, other);
+          CHECK(popped && other.seq == first.seq && other.basis == first.basis &&
+                    other.mask == first.mask && other.flip == first.flip &&
+                    other.observable == first.observable,
+                "trial %d stream %d seq %u: build %d/%d differs from the full build", trial,
+                stream, first.seq, builds[m].max_distance, builds[m].max_window);
+        }
+        ++compared;
+        for (uint8_t bit : first.mask) marked += bit;
+      }
+      for (size_t m = 1; m < models.size(); ++m) {
+        CHECK(models[m].pending_records(stream) == 0, "trial %d: extra records in build %d",
+              trial, builds[m].max_distance);
+      }
+    }
+    for (size_t m = 1; m < models.size(); ++m) {
+      const auto& a = models[0].window_stats();
+      const auto& b = models[m].window_stats();
+      bool same = a.size() == b.size();
+      for (size_t w = 0; same && w < a.size(); ++w) {
+        same = a[w].stream == b[w].stream && a[w].first_seq == b[w].first_seq &&
+               a[w].layers == b[w].layers && a[w].commit_layers == b[w].commit_layers &&
+               a[w].growth_steps == b[w].growth_steps && a[w].clusters == b[w].clusters &&
+               a[w].peel_entries == b[w].peel_entries;
+      }
+      CHECK(same, "trial %d: window statistics of build %d differ", trial,
+            builds[m].max_distance);
+    }
+  }
+  CHECK(compared > 1000 && marked > 100, "too little compared: %d records, %d marked qubits",
+        compared, marked);
+  std::printf("build sizes: %d records equal at three built sizes, %d corrections\n", compared,
+              marked);
+
+  // Sets beyond the built size are refused and leave the configuration alone
+  Model model(Config::reset_for(BuildSize{5, 10}));
+  Config set = model.config();
+  set.window = 8;
+  CHECK(model.write_config(set), "window 8 taken by the 5/10 build");
+  Config beyond = set;
+  beyond.distance = 7;
+  CHECK(!model.write_config(beyond), "distance 7 refused by the 5/10 build");
+  beyond = set;
+  beyond.window = 12;
+  CHECK(!model.write_config(beyond), "window 12 refused by the 5/10 build");
+  CHECK(model.config().distance == 5 && model.config().window == 8 && !model.format_pending(),
+        "refused sets leave the configuration");
+}
+
 }  // namespace
 
 int main() {
@@ -588,6 +685,7 @@ int main() {
   test_hand_cases();
   test_random_windows();
   test_streams();
+  test_build_sizes();
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("test-model: %d checks, %d failed, %.1f s\n", checks, failures, seconds);

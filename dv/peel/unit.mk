@@ -19,7 +19,7 @@ PEEL_SEEDS_array := 1 2 3
 PEEL_SEEDS_slow := 4 5
 
 define PEEL_BUILD_RULE
-$(PEEL_BUILD)/$(1)/Vkuf_peel: $(PEEL_RTL) rtl/kuf_peel.f $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL) rtl/include/kuf_defs.vh dv/model/kuf_model.h
+$(PEEL_BUILD)/$(1)/Vkuf_peel: $(PEEL_RTL) rtl/kuf_peel.f $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL) rtl/include/kuf_defs.vh rtl/include/kuf_sizes.vh dv/model/kuf_model.h
 	@mkdir -p $(PEEL_BUILD)/$(1)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	    -Irtl/include --top-module kuf_peel -Mdir $(PEEL_BUILD)/$(1) \

@@ -1,13 +1,12 @@
-# Window manager testbench, built with the full array's depths from the shared
-# header and with the depths of a small array
+# Window manager testbench, built with the full array's depths (trees of
+# ceil(log4(144)) = 4 levels and the tile pipeline) and with those of a small array
 
 WM_BUILD := $(BUILD)/wm
 WM_SOURCES := $(addprefix $(ROOT)/,$(shell cat rtl/kuf_window_manager.f)) \
     $(ROOT)/rtl/checkers/kuf_wm_checker.sv
 WM_VARIANTS := full small
 wm_header = $(shell awk '$$2 == "$(1)" {print $$3}' rtl/include/kuf_defs.vh)
-WM_DEPTHS_full := $(call wm_header,KUF_CMD_DEPTH) $(call wm_header,KUF_TILE_PIPE_DEPTH) \
-    $(call wm_header,KUF_CPL_DEPTH)
+WM_DEPTHS_full := 4 $(call wm_header,KUF_TILE_PIPE_DEPTH) 4
 WM_DEPTHS_small := 2 2 2
 WM_RUN_full := 3
 WM_RUN_small := 1
@@ -18,10 +17,9 @@ LINT_TOP_kuf_window_manager := kuf_window_manager
 
 wm_depth = $(word $(1),$(WM_DEPTHS_$(2)))
 
-# The shared header defines KUF_SLOT_W twice (3 and 6); this unit uses neither.
-$(WM_BUILD)/%/Vkuf_window_manager: $(WM_SOURCES) dv/wm/tb_wm.cpp rtl/include/kuf_defs.vh dv/wm/unit.mk
+$(WM_BUILD)/%/Vkuf_window_manager: $(WM_SOURCES) dv/wm/tb_wm.cpp rtl/include/kuf_defs.vh rtl/include/kuf_sizes.vh dv/wm/unit.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-REDEFMACRO \
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	    -Irtl/include --top-module kuf_window_manager -Mdir $(@D) \
 	    -GCMD_DEPTH=$(call wm_depth,1,$*) -GPIPE_DEPTH=$(call wm_depth,2,$*) \
 	    -GCPL_DEPTH=$(call wm_depth,3,$*) \

@@ -2,27 +2,30 @@
 
 `include "kuf_defs.vh"
 
-module kuf_buffer_checker (
+module kuf_buffer_checker #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                         bw_valid,
-    input logic [  `KUF_BUF_ADDR_W-1:0] bw_addr,
-    input logic [  `KUF_BUF_DATA_W-1:0] bw_data,
-    input logic                         bw_ready,
-    input logic                         br_valid,
-    input logic [  `KUF_BUF_ADDR_W-1:0] br_addr,
-    input logic                         br_ready,
-    input logic                         br_rdata_valid,
-    input logic                         wb_valid,
-    input logic                         wb_ready,
-    input logic [    `KUF_STREAM_W-1:0] wb_stream,
-    input logic [`KUF_ROUND_SLOT_W-1:0] wb_slot,
-    input logic [     `KUF_BASIS_W-1:0] wb_basis,
-    input logic                         wb_large,
-    input logic                         wb_none,
-    input logic [       `KUF_TILES-1:0] wb_toggle,
-    input logic                         wb_done,
+    input logic                                          bw_valid,
+    input logic [  `KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
+    input logic [                   `KUF_BUF_DATA_W-1:0] bw_data,
+    input logic                                          bw_ready,
+    input logic                                          br_valid,
+    input logic [  `KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    input logic                                          br_ready,
+    input logic                                          br_rdata_valid,
+    input logic                                          wb_valid,
+    input logic                                          wb_ready,
+    input logic [                     `KUF_STREAM_W-1:0] wb_stream,
+    input logic [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] wb_slot,
+    input logic [                      `KUF_BASIS_W-1:0] wb_basis,
+    input logic                                          wb_large,
+    input logic                                          wb_none,
+    input logic [     `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] wb_toggle,
+    input logic                                          wb_done,
 
     input logic phase_reg,
     input logic ingest_grant,
@@ -103,7 +106,10 @@ module kuf_buffer_checker (
 
 endmodule
 
-bind kuf_syndrome_buffer kuf_buffer_checker u_buffer_checker (
+bind kuf_syndrome_buffer kuf_buffer_checker #(
+    .MAX_DISTANCE(MAX_DISTANCE),
+    .MAX_WINDOW  (MAX_WINDOW)
+) u_buffer_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .bw_valid      (bw_valid),

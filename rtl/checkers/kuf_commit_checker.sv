@@ -2,7 +2,10 @@
 
 `include "kuf_defs.vh"
 
-module kuf_commit_checker (
+module kuf_commit_checker #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,51 +28,51 @@ module kuf_commit_checker (
     input logic [       `KUF_TILE_W-1:0] edge_tile,
     input logic [$clog2(`KUF_PORTS)-1:0] edge_port,
 
-    input logic                         wb_valid,
-    input logic                         wb_ready,
-    input logic [    `KUF_STREAM_W-1:0] wb_stream,
-    input logic [`KUF_ROUND_SLOT_W-1:0] wb_slot,
-    input logic [     `KUF_BASIS_W-1:0] wb_basis,
-    input logic                         wb_large,
-    input logic                         wb_none,
-    input logic [       `KUF_TILES-1:0] wb_toggle,
+    input logic                                          wb_valid,
+    input logic                                          wb_ready,
+    input logic [                     `KUF_STREAM_W-1:0] wb_stream,
+    input logic [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] wb_slot,
+    input logic [                      `KUF_BASIS_W-1:0] wb_basis,
+    input logic                                          wb_large,
+    input logic                                          wb_none,
+    input logic [     `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] wb_toggle,
 
-    input logic                      rec_valid,
-    input logic                      rec_ready,
-    input logic [ `KUF_STREAM_W-1:0] rec_stream,
-    input logic                      rec_basis,
-    input logic [    `KUF_SEQ_W-1:0] rec_seq,
-    input logic                      rec_logical,
-    input logic [   `KUF_DIST_W-1:0] rec_distance,
-    input logic [`KUF_DATA_BITS-1:0] rec_mask,
-    input logic                      rec_flip,
-    input logic                      rec_obs,
+    input logic                                         rec_valid,
+    input logic                                         rec_ready,
+    input logic [                    `KUF_STREAM_W-1:0] rec_stream,
+    input logic                                         rec_basis,
+    input logic [                       `KUF_SEQ_W-1:0] rec_seq,
+    input logic                                         rec_logical,
+    input logic [                      `KUF_DIST_W-1:0] rec_distance,
+    input logic [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] rec_mask,
+    input logic                                         rec_flip,
+    input logic                                         rec_obs,
 
-    input logic [                            1:0] desc_count_reg,
-    input logic                                   window_start,
-    input logic [              `KUF_STREAM_W-1:0] head_stream,
-    input logic [                `KUF_DIST_W-1:0] head_distance,
-    input logic [               `KUF_LAYER_W-1:0] head_layers,
-    input logic [               `KUF_LAYER_W-1:0] head_commit_layers,
-    input logic                                   head_final,
-    input logic                                   e1_valid_reg,
-    input logic                                   e1_end_reg,
-    input logic                                   e1_spatial,
-    input logic                                   e1_down,
-    input logic [               `KUF_LAYER_W-1:0] e1_layer_reg,
-    input logic [                `KUF_DIST_W-1:0] array_a,
-    input logic [                `KUF_DIST_W-1:0] array_b,
-    input logic [               `KUF_LAYER_W-1:0] win_layers_reg,
-    input logic [                `KUF_DIST_W-1:0] win_distance_reg,
-    input logic [               `KUF_LAYER_W-1:0] win_commit_layers_reg,
-    input logic [              `KUF_STREAM_W-1:0] win_stream_reg,
-    input logic                                   win_z,
-    input logic                                   read_pending_reg,
-    input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_x_flat,
-    input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_z_flat
+    input logic [                                               1:0] desc_count_reg,
+    input logic                                                      window_start,
+    input logic [                                 `KUF_STREAM_W-1:0] head_stream,
+    input logic [                                   `KUF_DIST_W-1:0] head_distance,
+    input logic [                                  `KUF_LAYER_W-1:0] head_layers,
+    input logic [                                  `KUF_LAYER_W-1:0] head_commit_layers,
+    input logic                                                      head_final,
+    input logic                                                      e1_valid_reg,
+    input logic                                                      e1_end_reg,
+    input logic                                                      e1_spatial,
+    input logic                                                      e1_down,
+    input logic [                                  `KUF_LAYER_W-1:0] e1_layer_reg,
+    input logic [                                   `KUF_DIST_W-1:0] array_a,
+    input logic [                                   `KUF_DIST_W-1:0] array_b,
+    input logic [                                  `KUF_LAYER_W-1:0] win_layers_reg,
+    input logic [                                   `KUF_DIST_W-1:0] win_distance_reg,
+    input logic [                                  `KUF_LAYER_W-1:0] win_commit_layers_reg,
+    input logic [                                 `KUF_STREAM_W-1:0] win_stream_reg,
+    input logic                                                      win_z,
+    input logic                                                      read_pending_reg,
+    input logic [`KUF_STREAMS*`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] frame_x_flat,
+    input logic [`KUF_STREAMS*`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] frame_z_flat
 );
 
-  localparam DATA_BITS = `KUF_DATA_BITS;
+  localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
 
   // Handshakes hold
   a_desc_hold :
@@ -107,7 +110,7 @@ module kuf_commit_checker (
   // Window shape
   a_window_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_start |-> head_layers != '0 && head_layers <= `KUF_LAYERS &&
+      window_start |-> head_layers != '0 && head_layers <= MAX_WINDOW &&
       head_commit_layers <= head_layers &&
       (head_final ? head_commit_layers == head_layers : head_commit_layers < head_layers));
 
@@ -135,7 +138,7 @@ module kuf_commit_checker (
                                                    input logic basis);
     logic [DATA_BITS-1:0] bits;
     bits = '0;
-    for (int k = 0; k < `KUF_DATA_ROWS; k++) begin
+    for (int k = 0; k < MAX_DISTANCE; k++) begin
       if (k < distance) begin
         if (basis) bits[k] = 1'b1;
         else bits[k*distance] = 1'b1;
@@ -194,7 +197,10 @@ module kuf_commit_checker (
 
 endmodule
 
-bind kuf_commit kuf_commit_checker u_commit_checker (
+bind kuf_commit kuf_commit_checker #(
+    .MAX_DISTANCE(MAX_DISTANCE),
+    .MAX_WINDOW  (MAX_WINDOW)
+) u_commit_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .desc_valid           (desc_valid),

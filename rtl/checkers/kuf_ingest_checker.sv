@@ -3,27 +3,28 @@
 `include "kuf_defs.vh"
 
 module kuf_ingest_checker #(
-    parameter USED_W = 7,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter USED_W       = 7,
     parameter SLOT_INDEX_W = 6
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [    `KUF_AXIS_W-1:0] s_axis_tdata,
-    input logic                       s_axis_tvalid,
-    input logic                       s_axis_tready,
-    input logic                       s_axis_tlast,
-    input logic [  `KUF_STREAM_W-1:0] s_axis_tid,
-    input logic [`KUF_IN_TUSER_W-1:0] s_axis_tuser,
-    input logic                       fmt_switch,
-    input logic                       bw_valid,
-    input logic [`KUF_BUF_ADDR_W-1:0] bw_addr,
-    input logic [`KUF_BUF_DATA_W-1:0] bw_data,
-    input logic                       bw_ready,
-    input logic                       rnd_valid,
-    input logic                       eor_mark_valid,
-    input logic                       drop_overflow,
-    input logic                       drop_framing,
+    input logic [                     `KUF_AXIS_W-1:0] s_axis_tdata,
+    input logic                                        s_axis_tvalid,
+    input logic                                        s_axis_tready,
+    input logic                                        s_axis_tlast,
+    input logic [                   `KUF_STREAM_W-1:0] s_axis_tid,
+    input logic [                 `KUF_IN_TUSER_W-1:0] s_axis_tuser,
+    input logic                                        fmt_switch,
+    input logic                                        bw_valid,
+    input logic [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
+    input logic [                 `KUF_BUF_DATA_W-1:0] bw_data,
+    input logic                                        bw_ready,
+    input logic                                        rnd_valid,
+    input logic                                        eor_mark_valid,
+    input logic                                        drop_overflow,
+    input logic                                        drop_framing,
 
     input logic                           first_beat,
     input logic                           accept,
@@ -72,14 +73,17 @@ module kuf_ingest_checker #(
   generate
     for (stream = 0; stream < `KUF_STREAMS; stream++) begin : g_stream
       a_used_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          used_reg[stream*USED_W+:USED_W] <= `KUF_SLOTS_PER_STREAM);
+      assert property (@(posedge clk) disable iff (!rst_n) used_reg[stream*USED_W+:USED_W] <=
+      `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW)
+      );
     end
   endgenerate
 
   a_accept_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> used_reg[beat_stream*USED_W+:USED_W] < `KUF_SLOTS_PER_STREAM);
+      accept |-> used_reg[beat_stream*USED_W+:USED_W] <
+  `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW)
+  );
 
   a_hold_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,6 +118,7 @@ module kuf_ingest_checker #(
 endmodule
 
 bind kuf_ingest kuf_ingest_checker #(
+    .MAX_WINDOW  (MAX_WINDOW),
     .USED_W      (USED_W),
     .SLOT_INDEX_W(SLOT_INDEX_W)
 ) u_ingest_checker (

@@ -2,7 +2,9 @@
 
 `include "kuf_defs.vh"
 
-module kuf_output_checker (
+module kuf_output_checker #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE
+) (
     input logic clk,
     input logic rst_n,
 
@@ -78,7 +80,7 @@ module kuf_output_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_fire && !in_packet_reg && m_axis_tuser[`KUF_OUT_U_KIND] == `KUF_REC_MASK |->
       m_axis_tdata[SEQ_W+:DIST_W] >= `KUF_DIST_MIN &&
-      m_axis_tdata[SEQ_W+:DIST_W] <= `KUF_DIST_MAX &&
+      m_axis_tdata[SEQ_W+:DIST_W] <= MAX_DISTANCE &&
       m_axis_tdata[`KUF_AXIS_W-1:SEQ_W+DIST_W] == '0);
 
   a_mask_beats :
@@ -110,7 +112,9 @@ module kuf_output_checker (
 
 endmodule
 
-bind kuf_output kuf_output_checker u_output_checker (
+bind kuf_output kuf_output_checker #(
+    .MAX_DISTANCE(MAX_DISTANCE)
+) u_output_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .rec_valid    (rec_valid),

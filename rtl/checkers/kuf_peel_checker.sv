@@ -3,10 +3,10 @@
 `include "kuf_defs.vh"
 
 module kuf_peel_checker #(
-    parameter TILES       = `KUF_TILES,
-    parameter LAYERS      = `KUF_LAYERS,
-    parameter ACC_LATENCY = `KUF_CMD_DEPTH + `KUF_TILE_PIPE_DEPTH + `KUF_ACC_DEPTH,
-    parameter MIN_DEPTH   = `KUF_MIN_DEPTH,
+    parameter TILES       = `KUF_SIZE_TILES(`KUF_MAX_DISTANCE),
+    parameter LAYERS      = `KUF_SIZE_LAYERS(`KUF_MAX_WINDOW),
+    parameter ACC_LATENCY = 10,
+    parameter MIN_DEPTH   = 4,
     parameter CREDITS     = 4,
     parameter INDEX_W     = 13
 ) (
@@ -51,7 +51,7 @@ module kuf_peel_checker #(
   localparam SETTLED = ACC_LATENCY + MIN_DEPTH;
 
   logic                    busy;
-  logic [  VERTICES-1:0]   listed;
+  logic [    VERTICES-1:0] listed;
   logic [            15:0] mark_age;
   logic [            15:0] mode_age;
   logic [`KUF_LAYER_W-1:0] layers;
@@ -59,7 +59,7 @@ module kuf_peel_checker #(
   logic                    prev_mode;
   logic                    read_issue;
   logic                    mark_issue;
-  logic [ACC_LATENCY-1:0]  read_history;
+  logic [ ACC_LATENCY-1:0] read_history;
   int                      push_id;
 
   assign read_issue = acc_valid && ((acc_op == `KUF_ACC_READ) || (acc_op == `KUF_ACC_READ_MARK));
@@ -108,7 +108,9 @@ module kuf_peel_checker #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !acc_valid && !edge_valid);
   a_done_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(edge_valid && edge_ready && edge_end));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(
+      edge_valid && edge_ready && edge_end
+  ));
   a_end_then_done :
   assert property (@(posedge clk) disable iff (!rst_n) edge_valid && edge_ready && edge_end |=> done);
   a_cluster_pulse :
@@ -117,8 +119,15 @@ module kuf_peel_checker #(
   // Edge handshake
   a_edge_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      edge_valid && !edge_ready |=> edge_valid && $stable(edge_end) && $stable(edge_layer)
-                                    && $stable(edge_tile) && $stable(edge_port));
+      edge_valid && !edge_ready |=> edge_valid && $stable(
+      edge_end
+  ) && $stable(
+      edge_layer
+  ) && $stable(
+      edge_tile
+  ) && $stable(
+      edge_port
+  ));
   a_edge_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       edge_valid && !edge_end |-> edge_layer < layers && int'(edge_tile) < TILES && int'(edge_port) < `KUF_PORTS);
@@ -159,11 +168,9 @@ endmodule
 
 bind kuf_peel kuf_peel_checker #(
     .TILES      (TILES),
-    .LAYERS     (LAYERS),
+    .LAYERS     (`KUF_SIZE_LAYERS(MAX_WINDOW)),
     .ACC_LATENCY(ACC_LATENCY),
     .MIN_DEPTH  (MIN_DEPTH),
     .CREDITS    (CREDITS),
     .INDEX_W    (INDEX_W)
-) u_peel_checker (
-    .*
-);
+) u_peel_checker (.*);

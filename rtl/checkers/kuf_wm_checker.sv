@@ -3,9 +3,10 @@
 `include "kuf_defs.vh"
 
 module kuf_wm_checker #(
-    parameter CMD_DEPTH  = `KUF_CMD_DEPTH,
+    parameter MAX_WINDOW = `KUF_MAX_WINDOW,
+    parameter CMD_DEPTH  = 4,
     parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
-    parameter CPL_DEPTH  = `KUF_CPL_DEPTH
+    parameter CPL_DEPTH  = 4
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -42,8 +43,8 @@ module kuf_wm_checker #(
 );
 
   localparam STREAMS = `KUF_STREAMS;
-  localparam SLOTS = `KUF_SLOTS_PER_STREAM;
-  localparam SLOT_W = `KUF_BUF_ADDR_W - `KUF_STREAM_W;
+  localparam SLOTS = `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW);
+  localparam SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
   localparam HOLDOFF = CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH;
   localparam SEQ_W = `KUF_SEQ_W;
 
@@ -207,6 +208,7 @@ module kuf_wm_checker #(
 endmodule
 
 bind kuf_window_manager kuf_wm_checker #(
+    .MAX_WINDOW(MAX_WINDOW),
     .CMD_DEPTH (CMD_DEPTH),
     .PIPE_DEPTH(PIPE_DEPTH),
     .CPL_DEPTH (CPL_DEPTH)

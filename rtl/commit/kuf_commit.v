@@ -9,7 +9,10 @@
 
 `include "kuf_defs.vh"
 
-module kuf_commit (
+module kuf_commit #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
@@ -32,25 +35,25 @@ module kuf_commit (
     input  wire [       `KUF_TILE_W-1:0] edge_tile,
     input  wire [$clog2(`KUF_PORTS)-1:0] edge_port,
 
-    output wire                         wb_valid,
-    input  wire                         wb_ready,
-    output wire [    `KUF_STREAM_W-1:0] wb_stream,
-    output wire [`KUF_ROUND_SLOT_W-1:0] wb_slot,
-    output wire [     `KUF_BASIS_W-1:0] wb_basis,
-    output wire                         wb_large,
-    output wire                         wb_none,
-    output wire [       `KUF_TILES-1:0] wb_toggle,
+    output wire                                          wb_valid,
+    input  wire                                          wb_ready,
+    output wire [                     `KUF_STREAM_W-1:0] wb_stream,
+    output wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] wb_slot,
+    output wire [                      `KUF_BASIS_W-1:0] wb_basis,
+    output wire                                          wb_large,
+    output wire                                          wb_none,
+    output wire [     `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] wb_toggle,
 
-    output wire                      rec_valid,
-    input  wire                      rec_ready,
-    output wire [ `KUF_STREAM_W-1:0] rec_stream,
-    output wire                      rec_basis,
-    output wire [    `KUF_SEQ_W-1:0] rec_seq,
-    output wire                      rec_logical,
-    output wire [   `KUF_DIST_W-1:0] rec_distance,
-    output wire [`KUF_DATA_BITS-1:0] rec_mask,
-    output wire                      rec_flip,
-    output wire                      rec_obs,
+    output wire                                         rec_valid,
+    input  wire                                         rec_ready,
+    output wire [                    `KUF_STREAM_W-1:0] rec_stream,
+    output wire                                         rec_basis,
+    output wire [                       `KUF_SEQ_W-1:0] rec_seq,
+    output wire                                         rec_logical,
+    output wire [                      `KUF_DIST_W-1:0] rec_distance,
+    output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] rec_mask,
+    output wire                                         rec_flip,
+    output wire                                         rec_obs,
 
     input  wire [                      `KUF_STREAM_W-1:0] frame_rd_stream,
     input  wire                                           frame_rd_pauli,
@@ -62,25 +65,59 @@ module kuf_commit (
 );
 
   localparam STREAMS = `KUF_STREAMS;
-  localparam LAYERS = `KUF_LAYERS;
-  localparam DATA_BITS = `KUF_DATA_BITS;
-  localparam SMALL_BITS = `KUF_SMALL_DATA_BITS;
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam LAYERS = `KUF_SIZE_LAYERS(MAX_WINDOW);
+  localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
+  localparam SMALL_BITS = (DATA_BITS < `KUF_SMALL_DATA_BITS) ? DATA_BITS : `KUF_SMALL_DATA_BITS;
+  localparam LARGE_BUILD = (MAX_DISTANCE > `KUF_SMALL_DIST_MAX);
   localparam LAYER_W = `KUF_LAYER_W;
   localparam SEQ_W = `KUF_SEQ_W;
   localparam STREAM_W = `KUF_STREAM_W;
   localparam DIST_W = `KUF_DIST_W;
   localparam TILE_W = `KUF_TILE_W;
-  localparam TILE_SLOT_W = $clog2(`KUF_SLOTS);
-  localparam ROW_W = TILE_W - TILE_SLOT_W;
+  localparam TILE_SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam ROW_W = $clog2(`KUF_SIZE_ROWS(MAX_DISTANCE));
+  localparam SLOTS_POW2 = (SLOTS > 1) && ((1 << $clog2(SLOTS)) == SLOTS);
+  localparam TILE_CODES = 1 << TILE_W;
   localparam PORT_W = $clog2(`KUF_PORTS);
-  localparam INDEX_W = $clog2(DATA_BITS);
-  localparam ROUND_SLOT_W = `KUF_ROUND_SLOT_W;
+  localparam INDEX_W = ($clog2(DATA_BITS) > DIST_W) ? $clog2(DATA_BITS) : DIST_W + 1;
+  localparam ROUND_SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
   localparam WORD_SEL_W = `KUF_FSEL_WORD_MSB - `KUF_FSEL_WORD_LSB + 1;
   localparam READ_W = `KUF_AXIL_DATA_W;
   localparam READ_PAD = READ_W * (1 << WORD_SEL_W);
   localparam RAM_ADDR_W = $clog2(LAYERS);
   localparam BASIS_W = `KUF_BASIS_W;
   localparam DESC_W = STREAM_W + BASIS_W + SEQ_W + 2 * LAYER_W + 3 + DIST_W;
+
+  // Row and slot of every tile code, for slot counts that are not a power of two
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [TILE_CODES*ROW_W-1:0] row_table;
+    input integer slots;
+    integer tile;
+    integer row;
+    begin
+      row_table = {(TILE_CODES * ROW_W) {1'b0}};
+      for (tile = 0; tile < TILES; tile = tile + 1) begin
+        row = tile / slots;
+        row_table[tile*ROW_W+:ROW_W] = row[ROW_W-1:0];
+      end
+    end
+  endfunction
+
+  function [TILE_CODES*TILE_SLOT_W-1:0] slot_table;
+    input integer slots;
+    integer tile;
+    integer slot;
+    begin
+      slot_table = {(TILE_CODES * TILE_SLOT_W) {1'b0}};
+      for (tile = 0; tile < TILES; tile = tile + 1) begin
+        slot = tile % slots;
+        slot_table[tile*TILE_SLOT_W+:TILE_SLOT_W] = slot[TILE_SLOT_W-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Unit states
   localparam STATE_W = 2;
@@ -182,7 +219,7 @@ module kuf_commit (
   // Layer bookkeeping
   reg [      LAYERS-1:0] layer_written_reg;
   reg [      LAYERS-1:0] layer_flip_reg;
-  reg [  `KUF_TILES-1:0] toggle_reg;
+  reg [       TILES-1:0] toggle_reg;
 
   // Edge pipeline registers
   reg                    e1_valid_reg;
@@ -241,8 +278,17 @@ module kuf_commit (
       (!e1_valid_reg || (e1_advance && !e1_end_reg));
 
   // Data qubit of the port in array and physical coordinates
-  assign e1_row = e1_tile_reg[TILE_W-1:TILE_SLOT_W];
-  assign e1_slot = e1_tile_reg[TILE_SLOT_W-1:0];
+  generate
+    if (SLOTS_POW2) begin : g_split_bits
+      assign e1_row  = e1_tile_reg[TILE_SLOT_W+:ROW_W];
+      assign e1_slot = e1_tile_reg[TILE_SLOT_W-1:0];
+    end else begin : g_split_table
+      localparam [TILE_CODES*ROW_W-1:0] ROW_OF = row_table(SLOTS);
+      localparam [TILE_CODES*TILE_SLOT_W-1:0] SLOT_OF = slot_table(SLOTS);
+      assign e1_row  = ROW_OF[e1_tile_reg*ROW_W+:ROW_W];
+      assign e1_slot = SLOT_OF[e1_tile_reg*TILE_SLOT_W+:TILE_SLOT_W];
+    end
+  endgenerate
   assign array_a = {{(DIST_W - ROW_W) {1'b0}}, e1_row} + {{(DIST_W - 1) {1'b0}}, e1_port_reg[1]} -
       1'b1;
   assign array_b = {{(DIST_W - TILE_SLOT_W - 1) {1'b0}}, e1_slot, 1'b0} +
@@ -255,17 +301,17 @@ module kuf_commit (
   assign e1_support = win_z ? (phys_r == {DIST_W{1'b0}}) : (phys_c == {DIST_W{1'b0}});
 
   // One-hot layer and tile selects, so no index reaches past the vectors
-  wire [    LAYERS-1:0] e1_layer_bit;
-  wire [    LAYERS-1:0] e2_layer_bit;
-  wire [    LAYERS-1:0] read_layer_bit;
-  wire [`KUF_TILES-1:0] e1_tile_bit;
-  wire                  e2_written;
-  wire                  read_written;
+  wire [LAYERS-1:0] e1_layer_bit;
+  wire [LAYERS-1:0] e2_layer_bit;
+  wire [LAYERS-1:0] read_layer_bit;
+  wire [ TILES-1:0] e1_tile_bit;
+  wire              e2_written;
+  wire              read_written;
 
   assign e1_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e1_layer_reg;
   assign e2_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e2_layer_reg;
   assign read_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << read_layer_reg;
-  assign e1_tile_bit = {{(`KUF_TILES - 1) {1'b0}}, 1'b1} << e1_tile_reg;
+  assign e1_tile_bit = {{(TILES - 1) {1'b0}}, 1'b1} << e1_tile_reg;
   assign e2_written = |(layer_written_reg & e2_layer_bit);
   assign read_written = |(layer_written_reg & read_layer_bit);
 
@@ -412,11 +458,11 @@ module kuf_commit (
     if (!rst_n) begin
       layer_written_reg <= {LAYERS{1'b0}};
       layer_flip_reg <= {LAYERS{1'b0}};
-      toggle_reg <= {`KUF_TILES{1'b0}};
+      toggle_reg <= {TILES{1'b0}};
     end else if (window_start) begin
       layer_written_reg <= {LAYERS{1'b0}};
       layer_flip_reg <= {LAYERS{1'b0}};
-      toggle_reg <= {`KUF_TILES{1'b0}};
+      toggle_reg <= {TILES{1'b0}};
     end else begin
       if (e2_valid_reg) begin
         layer_written_reg <= layer_written_reg | e2_layer_bit;
@@ -445,9 +491,8 @@ module kuf_commit (
 
   always @(posedge clk) begin
     if (edges_done) begin
-      wb_slot_reg <= win_first_seq_reg[ROUND_SLOT_W-1:0] +
-          {{(ROUND_SLOT_W - LAYER_W) {1'b0}}, win_commit_layers_reg};
-      wb_none_reg <= win_final_reg || (toggle_reg == {`KUF_TILES{1'b0}});
+      wb_slot_reg <= win_first_seq_reg[ROUND_SLOT_W-1:0] + win_commit_layers_reg[ROUND_SLOT_W-1:0];
+      wb_none_reg <= win_final_reg || (toggle_reg == {TILES{1'b0}});
     end
   end
 
@@ -455,7 +500,7 @@ module kuf_commit (
   assign wb_stream = win_stream_reg;
   assign wb_slot   = wb_slot_reg;
   assign wb_basis  = win_basis_reg;
-  assign wb_large  = (win_distance_reg > `KUF_SMALL_DIST_MAX);
+  assign wb_large  = LARGE_BUILD && (win_distance_reg > `KUF_SMALL_DIST_MAX);
   assign wb_none   = wb_none_reg;
   assign wb_toggle = toggle_reg;
 

@@ -7,20 +7,22 @@
 
 `include "kuf_defs.vh"
 
-module kuf_output (
+module kuf_output #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE
+) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                      rec_valid,
-    output wire                      rec_ready,
-    input  wire [ `KUF_STREAM_W-1:0] rec_stream,
-    input  wire                      rec_basis,
-    input  wire [    `KUF_SEQ_W-1:0] rec_seq,
-    input  wire                      rec_logical,
-    input  wire [   `KUF_DIST_W-1:0] rec_distance,
-    input  wire [`KUF_DATA_BITS-1:0] rec_mask,
-    input  wire                      rec_flip,
-    input  wire                      rec_obs,
+    input  wire                                         rec_valid,
+    output wire                                         rec_ready,
+    input  wire [                    `KUF_STREAM_W-1:0] rec_stream,
+    input  wire                                         rec_basis,
+    input  wire [                       `KUF_SEQ_W-1:0] rec_seq,
+    input  wire                                         rec_logical,
+    input  wire [                      `KUF_DIST_W-1:0] rec_distance,
+    input  wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] rec_mask,
+    input  wire                                         rec_flip,
+    input  wire                                         rec_obs,
 
     output wire [     `KUF_AXIS_W-1:0] m_axis_tdata,
     output wire                        m_axis_tvalid,
@@ -62,7 +64,7 @@ module kuf_output (
   assign last_beat = rec_logical || ({{(2 * DIST_W - BEAT_W) {1'b0}}, beat_reg} == mask_beats);
   assign rec_ready = rst_n && load && last_beat;
 
-  assign mask_pad = {{(MASK_PAD - `KUF_DATA_BITS) {1'b0}}, rec_mask};
+  assign mask_pad = {{(MASK_PAD - `KUF_SIZE_DATA_BITS(MAX_DISTANCE)) {1'b0}}, rec_mask};
   assign mask_beat = beat_reg - 1'b1;
 
   // Beat contents

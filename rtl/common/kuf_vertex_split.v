@@ -8,7 +8,7 @@
 `include "kuf_defs.vh"
 
 module kuf_vertex_split #(
-    parameter TILES = `KUF_TILES
+    parameter TILES = `KUF_SIZE_TILES(`KUF_MAX_DISTANCE)
 ) (
     input  wire                    clk,
     input  wire                    rst_n,

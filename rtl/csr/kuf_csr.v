@@ -8,7 +8,10 @@
 
 `include "kuf_defs.vh"
 
-module kuf_csr (
+module kuf_csr #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
@@ -97,8 +100,8 @@ module kuf_csr (
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LOGICAL);
   localparam [DATA_W-1:0] CFG_RESET =
-      ({{(DATA_W - 5) {1'b0}}, 5'd17} << `KUF_CFG_DIST_LSB) |
-      ({{(DATA_W - 6) {1'b0}}, 6'd34} << `KUF_CFG_WIN_LSB) |
+      ({{(DATA_W - 5) {1'b0}}, MAX_DISTANCE[4:0]} << `KUF_CFG_DIST_LSB) |
+      ({{(DATA_W - 6) {1'b0}}, MAX_WINDOW[5:0]} << `KUF_CFG_WIN_LSB) |
       ({{(DATA_W - 2) {1'b0}}, `KUF_BASIS_BOTH} << `KUF_CFG_BASIS_LSB);
 
   // Write channel
@@ -190,10 +193,10 @@ module kuf_csr (
   assign written_window = written_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
   assign written_streams = written_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
 
-  // Refusal rules
+  // Refusal rules, with the largest distance and window of the build
   assign config_ok = written_distance[0] &&
-      (written_distance >= `KUF_DIST_MIN) && (written_distance <= `KUF_DIST_MAX) &&
-      !written_window[0] && (written_window >= `KUF_WIN_MIN) && (written_window <= `KUF_WIN_MAX) &&
+      (written_distance >= `KUF_DIST_MIN) && (written_distance <= MAX_DISTANCE[`KUF_DIST_W-1:0]) &&
+      !written_window[0] && (written_window >= `KUF_WIN_MIN) && (written_window <= MAX_WINDOW[WIN_W-1:0]) &&
       (written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] != 2'd3) &&
       !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX));
 

@@ -2,14 +2,17 @@
 `ifndef KUF_DEFS_VH
 `define KUF_DEFS_VH
 
-// Array geometry
+`include "kuf_sizes.vh"
+
+// Full-size array, the defaults of the array and its testbenches. These are
+// plain numbers, because the tile's compares with them pass lint only unsized.
 `define KUF_ROWS            18
 `define KUF_SLOTS           8
 `define KUF_TILES           144
 `define KUF_LAYERS          34
+
+// Index widths, wide enough for the full-size build
 `define KUF_TILE_W          8
-`define KUF_ROW_W           5
-`define KUF_SLOT_W          3
 `define KUF_LAYER_W         6
 `define KUF_ID_W            13
 `define KUF_PORTS           6
@@ -32,14 +35,11 @@
 // Code and data geometry
 `define KUF_DIST_W          5
 `define KUF_DIST_MIN        3
-`define KUF_DIST_MAX        17
-`define KUF_DATA_ROWS       17
-`define KUF_DATA_COLS       17
-`define KUF_DATA_BITS       289
+`define KUF_DIST_MAX        `KUF_MAX_DISTANCE
+`define KUF_DATA_BITS       `KUF_SIZE_DATA_BITS(`KUF_MAX_DISTANCE)
 `define KUF_SMALL_DIST_MAX  9
 `define KUF_SMALL_ROWS      10
 `define KUF_SMALL_SLOTS     4
-`define KUF_SMALL_TILES     40
 `define KUF_SMALL_DATA      9
 `define KUF_SMALL_DATA_BITS 81
 
@@ -89,26 +89,16 @@
 `define KUF_MIN_DEFECT      1'b0
 `define KUF_MIN_BOUNDARY    1'b1
 
-// Array pipeline depths (full-size array, fan-out 4 trees)
-`define KUF_CMD_DEPTH       4
+// Tile pipeline depth (the tree depths follow from the build size)
 `define KUF_TILE_PIPE_DEPTH 2
-`define KUF_CPL_DEPTH       4
-`define KUF_ACC_DEPTH       4
-`define KUF_MIN_DEPTH       4
-`define KUF_TOKEN_DEPTH     4
 
 // Streams, windows and buffer
 `define KUF_STREAMS         4
 `define KUF_STREAM_W        2
 `define KUF_WIN_MIN         2
-`define KUF_WIN_MAX         34
 `define KUF_SEQ_W           32
-`define KUF_SLOTS_PER_STREAM 64
-`define KUF_ROUND_SLOT_W    6
-`define KUF_BUF_ROWS        256
-`define KUF_BUF_ADDR_W      8
+`define KUF_ROUND_SLOT_W    `KUF_SIZE_ROUND_SLOT_W(`KUF_MAX_WINDOW)
 `define KUF_BUF_DATA_W      256
-`define KUF_LARGE_ROWS_PER_ROUND 4
 `define KUF_SMALL_X_LSB     0
 `define KUF_SMALL_Z_LSB     40
 `define KUF_SMALL_E_LSB     80

@@ -8,7 +8,10 @@
 
 `include "kuf_defs.vh"
 
-module kuf_ingest (
+module kuf_ingest #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
@@ -30,10 +33,10 @@ module kuf_ingest (
     input  wire                     epoch_free,
     output wire                     fmt_switch,
 
-    output wire                       bw_valid,
-    output wire [`KUF_BUF_ADDR_W-1:0] bw_addr,
-    output wire [`KUF_BUF_DATA_W-1:0] bw_data,
-    input  wire                       bw_ready,
+    output wire                                        bw_valid,
+    output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
+    output wire [                 `KUF_BUF_DATA_W-1:0] bw_data,
+    input  wire                                        bw_ready,
 
     output wire                     rnd_valid,
     output wire [`KUF_STREAM_W-1:0] rnd_stream,
@@ -51,7 +54,16 @@ module kuf_ingest (
     output wire drop_framing
 );
 
-  localparam SLOT_INDEX_W = `KUF_ROUND_SLOT_W;
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam DATA_COLS = `KUF_SIZE_DATA_COLS(MAX_DISTANCE);
+  localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
+  localparam ROUND_SLOTS = `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW);
+  localparam SLOT_INDEX_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
+  localparam LARGE_BUILD = (MAX_DISTANCE > `KUF_SMALL_DIST_MAX);
+  localparam SMALL_ROWS = `KUF_SIZE_SMALL_ROWS(MAX_DISTANCE);
+  localparam SMALL_SLOTS = `KUF_SIZE_SMALL_SLOTS(MAX_DISTANCE);
+  localparam SMALL_DATA = `KUF_SIZE_SMALL_DATA(MAX_DISTANCE);
   localparam USED_W = SLOT_INDEX_W + 1;
   localparam BEAT_W = 4;
   localparam X_WORDS = 3;
@@ -60,11 +72,11 @@ module kuf_ingest (
   localparam ERASE_W = E_WORDS * `KUF_AXIS_W;
   localparam DIST_COUNT = 8;
   localparam DIST_INDEX_W = 3;
-  localparam EVENT_W = 2 * `KUF_TILES;
+  localparam EVENT_W = 2 * TILES;
   localparam SMALL_EVENTS = `KUF_SMALL_ROWS * `KUF_SMALL_SLOTS;
   localparam SMALL_REF_W = 2 * SMALL_EVENTS;
-  localparam SPILL_LSB = `KUF_TILES;
-  localparam SPILL_W = `KUF_DATA_BITS - `KUF_BUF_DATA_W;
+  localparam SPILL_LSB = TILES;
+  localparam SPILL_W = (DATA_BITS > `KUF_BUF_DATA_W) ? DATA_BITS - `KUF_BUF_DATA_W : 1;
 
   // Packet assembly
   reg  [                      BEAT_W-1:0] beat_reg;
@@ -97,9 +109,9 @@ module kuf_ingest (
   reg  [                SLOT_INDEX_W-1:0] write_slot_reg;
   reg                                     write_large_reg;
   reg  [                             1:0] write_row_reg;
-  reg  [                  `KUF_TILES-1:0] write_x_reg;
-  reg  [                  `KUF_TILES-1:0] write_z_reg;
-  reg  [              `KUF_DATA_BITS-1:0] write_e_reg;
+  reg  [                       TILES-1:0] write_x_reg;
+  reg  [                       TILES-1:0] write_z_reg;
+  reg  [                   DATA_BITS-1:0] write_e_reg;
 
   // Per-stream state
   reg  [         `KUF_STREAMS*USED_W-1:0] used_reg;
@@ -193,7 +205,7 @@ module kuf_ingest (
   assign stream_ok = (beat_stream <= beat_streams);
   assign framing = last_beat && (pkt_bad_reg || length_wrong || !stream_ok);
   assign beat_used = used_reg[beat_stream*USED_W+:USED_W];
-  assign overflow = last_beat && !framing && (beat_used == `KUF_SLOTS_PER_STREAM);
+  assign overflow = last_beat && !framing && (beat_used == ROUND_SLOTS);
   assign accept = last_beat && !framing && !overflow;
   assign end_mark = last_beat && !accept && final_mark && stream_ok;
 
@@ -281,9 +293,9 @@ module kuf_ingest (
 
   // Canonical images: events in tile order, erasures at 17a + b
   wire [DIST_INDEX_W-1:0] hold_index;
-  wire [`KUF_TILES-1:0] raw_x;
-  wire [`KUF_TILES-1:0] raw_z;
-  wire [`KUF_DATA_BITS-1:0] raw_e;
+  wire [TILES-1:0] raw_x;
+  wire [TILES-1:0] raw_z;
+  wire [DATA_BITS-1:0] raw_e;
 
   assign hold_index = hold_distance_reg[DIST_INDEX_W:1] - {{(DIST_INDEX_W - 1) {1'b0}}, 1'b1};
 
@@ -291,15 +303,15 @@ module kuf_ingest (
   genvar code;
   genvar position;
   generate
-    for (tile = 0; tile < `KUF_TILES; tile = tile + 1) begin : g_tile_map
+    for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile_map
       wire [DIST_COUNT-1:0] x_pick;
       wire [DIST_COUNT-1:0] z_pick;
       for (code = 0; code < DIST_COUNT; code = code + 1) begin : g_code
-        localparam ROW = tile / `KUF_SLOTS;
-        localparam SLOT = tile % `KUF_SLOTS;
+        localparam ROW = tile / SLOTS;
+        localparam SLOT = tile % SLOTS;
         localparam HALF = code + 1;
         localparam DISTANCE = 2 * code + 3;
-        if ((ROW <= DISTANCE) && (SLOT < HALF)) begin : g_in
+        if ((DISTANCE <= MAX_DISTANCE) && (ROW <= DISTANCE) && (SLOT < HALF)) begin : g_in
           assign x_pick[code] = x_section_reg[ROW*HALF+SLOT];
           assign z_pick[code] = z_section_reg[ROW*HALF+SLOT];
         end else begin : g_out
@@ -311,13 +323,13 @@ module kuf_ingest (
       assign raw_z[tile] = z_pick[hold_index];
     end
 
-    for (position = 0; position < `KUF_DATA_BITS; position = position + 1) begin : g_erasure_map
+    for (position = 0; position < DATA_BITS; position = position + 1) begin : g_erasure_map
       wire [DIST_COUNT-1:0] e_pick;
       for (code = 0; code < DIST_COUNT; code = code + 1) begin : g_code
-        localparam ROW = position / `KUF_DATA_COLS;
-        localparam COL = position % `KUF_DATA_COLS;
+        localparam ROW = position / DATA_COLS;
+        localparam COL = position % DATA_COLS;
         localparam DISTANCE = 2 * code + 3;
-        if ((ROW < DISTANCE) && (COL < DISTANCE)) begin : g_in
+        if ((DISTANCE <= MAX_DISTANCE) && (ROW < DISTANCE) && (COL < DISTANCE)) begin : g_in
           assign e_pick[code] = e_section_reg[ROW*DISTANCE+COL];
         end else begin : g_out
           assign e_pick[code] = 1'b0;
@@ -351,11 +363,11 @@ module kuf_ingest (
     ref_canonical = {EVENT_W{1'b0}};
     raw_small = {SMALL_REF_W{1'b0}};
     for (half = 0; half < 2; half = half + 1) begin
-      for (row = 0; row < `KUF_SMALL_ROWS; row = row + 1) begin
-        for (slot = 0; slot < `KUF_SMALL_SLOTS; slot = slot + 1) begin
+      for (row = 0; row < SMALL_ROWS; row = row + 1) begin
+        for (slot = 0; slot < SMALL_SLOTS; slot = slot + 1) begin
           raw_small[half*SMALL_EVENTS+row*`KUF_SMALL_SLOTS+slot] =
-              raw_xz[half*`KUF_TILES+row*`KUF_SLOTS+slot];
-          ref_canonical[half*`KUF_TILES+row*`KUF_SLOTS+slot] =
+              raw_xz[half*TILES+row*SLOTS+slot];
+          ref_canonical[half*TILES+row*SLOTS+slot] =
               ref_small_select[half*SMALL_EVENTS+row*`KUF_SMALL_SLOTS+slot];
         end
       end
@@ -373,7 +385,7 @@ module kuf_ingest (
   wire write_finish;
   wire write_large;
 
-  assign write_large = (hold_distance_reg > `KUF_SMALL_DIST_MAX);
+  assign write_large = LARGE_BUILD && (hold_distance_reg > `KUF_SMALL_DIST_MAX);
   assign write_last_row = !write_large_reg || (write_row_reg == `KUF_LARGE_ROW_E1);
   assign row_done = bw_valid && bw_ready;
   assign write_finish = write_full_reg && (write_round_reg ? (row_done && write_last_row) : 1'b1);
@@ -410,8 +422,8 @@ module kuf_ingest (
 
   always @(posedge clk) begin
     if (transfer) begin
-      write_x_reg <= events[`KUF_TILES-1:0];
-      write_z_reg <= events[EVENT_W-1:`KUF_TILES];
+      write_x_reg <= events[TILES-1:0];
+      write_z_reg <= events[EVENT_W-1:TILES];
       write_e_reg <= raw_e;
     end
   end
@@ -423,19 +435,32 @@ module kuf_ingest (
 
   always @(*) begin
     small_row = {`KUF_BUF_DATA_W{1'b0}};
-    for (row = 0; row < `KUF_SMALL_ROWS; row = row + 1) begin
-      for (slot = 0; slot < `KUF_SMALL_SLOTS; slot = slot + 1) begin
-        small_row[`KUF_SMALL_X_LSB+row*`KUF_SMALL_SLOTS+slot] = write_x_reg[row*`KUF_SLOTS+slot];
-        small_row[`KUF_SMALL_Z_LSB+row*`KUF_SMALL_SLOTS+slot] = write_z_reg[row*`KUF_SLOTS+slot];
+    for (row = 0; row < SMALL_ROWS; row = row + 1) begin
+      for (slot = 0; slot < SMALL_SLOTS; slot = slot + 1) begin
+        small_row[`KUF_SMALL_X_LSB+row*`KUF_SMALL_SLOTS+slot] = write_x_reg[row*SLOTS+slot];
+        small_row[`KUF_SMALL_Z_LSB+row*`KUF_SMALL_SLOTS+slot] = write_z_reg[row*SLOTS+slot];
       end
     end
-    for (row = 0; row < `KUF_SMALL_DATA; row = row + 1) begin
-      for (column = 0; column < `KUF_SMALL_DATA; column = column + 1) begin
-        small_row[`KUF_SMALL_E_LSB+row*`KUF_SMALL_DATA+column] =
-            write_e_reg[row*`KUF_DATA_COLS+column];
+    for (row = 0; row < SMALL_DATA; row = row + 1) begin
+      for (column = 0; column < SMALL_DATA; column = column + 1) begin
+        small_row[`KUF_SMALL_E_LSB+row*`KUF_SMALL_DATA+column] = write_e_reg[row*DATA_COLS+column];
       end
     end
   end
+
+  // Erasure image cut or padded to the row width, and its spill field
+  wire [`KUF_BUF_DATA_W-1:0] erasure_image;
+  wire [        SPILL_W-1:0] spill_flags;
+
+  generate
+    if (DATA_BITS > `KUF_BUF_DATA_W) begin : g_spill
+      assign erasure_image = write_e_reg[`KUF_BUF_DATA_W-1:0];
+      assign spill_flags   = write_e_reg[DATA_BITS-1:`KUF_BUF_DATA_W];
+    end else begin : g_no_spill
+      assign erasure_image = {{(`KUF_BUF_DATA_W - DATA_BITS) {1'b0}}, write_e_reg};
+      assign spill_flags   = {SPILL_W{1'b0}};
+    end
+  endgenerate
 
   // Erasure flags past position 255 are copied above the events of both basis
   // rows, so the loader needs the basis row and one erasure row per layer. Row
@@ -444,14 +469,14 @@ module kuf_ingest (
     large_row = {`KUF_BUF_DATA_W{1'b0}};
     case (write_row_reg)
       `KUF_LARGE_ROW_X: begin
-        large_row[`KUF_TILES-1:0] = write_x_reg;
-        large_row[SPILL_LSB+:SPILL_W] = write_e_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W];
+        large_row[TILES-1:0] = write_x_reg;
+        large_row[SPILL_LSB+:SPILL_W] = spill_flags;
       end
       `KUF_LARGE_ROW_Z: begin
-        large_row[`KUF_TILES-1:0] = write_z_reg;
-        large_row[SPILL_LSB+:SPILL_W] = write_e_reg[`KUF_DATA_BITS-1:`KUF_BUF_DATA_W];
+        large_row[TILES-1:0] = write_z_reg;
+        large_row[SPILL_LSB+:SPILL_W] = spill_flags;
       end
-      `KUF_LARGE_ROW_E0: large_row = write_e_reg[`KUF_BUF_DATA_W-1:0];
+      `KUF_LARGE_ROW_E0: large_row = erasure_image;
       default: large_row = {`KUF_BUF_DATA_W{1'b0}};
     endcase
   end
@@ -461,6 +486,23 @@ module kuf_ingest (
   assign bw_data = write_large_reg ? large_row : small_row;
 
   // Per-stream slot accounting, run state and references
+  wire [USED_W-1:0] release_count;
+
+  generate
+    if (USED_W > `KUF_LAYER_W) begin : g_release_wide
+      assign release_count = {{(USED_W - `KUF_LAYER_W) {1'b0}}, rel_count};
+    end else if (USED_W == `KUF_LAYER_W) begin : g_release_same
+      assign release_count = rel_count;
+    end else begin : g_release_narrow
+      // A release never exceeds the window, so the top count bits are zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire release_high;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign release_count = rel_count[USED_W-1:0];
+      assign release_high  = |rel_count[`KUF_LAYER_W-1:USED_W];
+    end
+  endgenerate
+
   genvar stream;
   generate
     for (stream = 0; stream < `KUF_STREAMS; stream = stream + 1) begin : g_stream
@@ -475,7 +517,7 @@ module kuf_ingest (
       assign release_hit = rel_valid && (rel_stream == ID);
       assign hold_hit = transfer && hold_round_reg && (hold_stream_reg == ID);
       assign used_add = {{(USED_W - 1) {1'b0}}, accept && beat_hit};
-      assign used_sub = release_hit ? {1'b0, rel_count} : {USED_W{1'b0}};
+      assign used_sub = release_hit ? release_count : {USED_W{1'b0}};
 
       always @(posedge clk) begin
         if (!rst_n) begin

@@ -2,7 +2,10 @@
 
 `include "kuf_defs.vh"
 
-module kuf_ingest_path (
+module kuf_ingest_path #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
@@ -36,31 +39,34 @@ module kuf_ingest_path (
     output wire                     drop_overflow,
     output wire                     drop_framing,
 
-    input  wire                       br_valid,
-    input  wire [`KUF_BUF_ADDR_W-1:0] br_addr,
-    output wire                       br_ready,
-    output wire                       br_rdata_valid,
-    output wire [`KUF_BUF_DATA_W-1:0] br_rdata,
+    input  wire                                        br_valid,
+    input  wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    output wire                                        br_ready,
+    output wire                                        br_rdata_valid,
+    output wire [                 `KUF_BUF_DATA_W-1:0] br_rdata,
 
-    input  wire                         wb_valid,
-    output wire                         wb_ready,
-    input  wire [    `KUF_STREAM_W-1:0] wb_stream,
-    input  wire [`KUF_ROUND_SLOT_W-1:0] wb_slot,
-    input  wire [     `KUF_BASIS_W-1:0] wb_basis,
-    input  wire                         wb_large,
-    input  wire                         wb_none,
-    input  wire [       `KUF_TILES-1:0] wb_toggle,
-    output wire                         wb_done,
-    output wire [    `KUF_STREAM_W-1:0] wb_done_stream,
-    output wire [     `KUF_BASIS_W-1:0] wb_done_basis
+    input  wire                                          wb_valid,
+    output wire                                          wb_ready,
+    input  wire [                     `KUF_STREAM_W-1:0] wb_stream,
+    input  wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] wb_slot,
+    input  wire [                      `KUF_BASIS_W-1:0] wb_basis,
+    input  wire                                          wb_large,
+    input  wire                                          wb_none,
+    input  wire [     `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] wb_toggle,
+    output wire                                          wb_done,
+    output wire [                     `KUF_STREAM_W-1:0] wb_done_stream,
+    output wire [                      `KUF_BASIS_W-1:0] wb_done_basis
 );
 
-  wire                       bw_valid;
-  wire [`KUF_BUF_ADDR_W-1:0] bw_addr;
-  wire [`KUF_BUF_DATA_W-1:0] bw_data;
-  wire                       bw_ready;
+  wire                                        bw_valid;
+  wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr;
+  wire [                 `KUF_BUF_DATA_W-1:0] bw_data;
+  wire                                        bw_ready;
 
-  kuf_ingest u_ingest (
+  kuf_ingest #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_ingest (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_axis_tdata   (s_axis_tdata),
@@ -96,7 +102,10 @@ module kuf_ingest_path (
       .drop_framing   (drop_framing)
   );
 
-  kuf_syndrome_buffer u_buffer (
+  kuf_syndrome_buffer #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_buffer (
       .clk           (clk),
       .rst_n         (rst_n),
       .bw_valid      (bw_valid),

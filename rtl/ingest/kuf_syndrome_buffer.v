@@ -7,35 +7,45 @@
 
 `include "kuf_defs.vh"
 
-module kuf_syndrome_buffer (
+module kuf_syndrome_buffer #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                       bw_valid,
-    input  wire [`KUF_BUF_ADDR_W-1:0] bw_addr,
-    input  wire [`KUF_BUF_DATA_W-1:0] bw_data,
-    output wire                       bw_ready,
+    input  wire                                        bw_valid,
+    input  wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
+    input  wire [                 `KUF_BUF_DATA_W-1:0] bw_data,
+    output wire                                        bw_ready,
 
-    input  wire                       br_valid,
-    input  wire [`KUF_BUF_ADDR_W-1:0] br_addr,
-    output wire                       br_ready,
-    output wire                       br_rdata_valid,
-    output wire [`KUF_BUF_DATA_W-1:0] br_rdata,
+    input  wire                                        br_valid,
+    input  wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    output wire                                        br_ready,
+    output wire                                        br_rdata_valid,
+    output wire [                 `KUF_BUF_DATA_W-1:0] br_rdata,
 
-    input  wire                         wb_valid,
-    output wire                         wb_ready,
-    input  wire [    `KUF_STREAM_W-1:0] wb_stream,
-    input  wire [`KUF_ROUND_SLOT_W-1:0] wb_slot,
-    input  wire [     `KUF_BASIS_W-1:0] wb_basis,
-    input  wire                         wb_large,
-    input  wire                         wb_none,
-    input  wire [       `KUF_TILES-1:0] wb_toggle,
+    input  wire                                          wb_valid,
+    output wire                                          wb_ready,
+    input  wire [                     `KUF_STREAM_W-1:0] wb_stream,
+    input  wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] wb_slot,
+    input  wire [                      `KUF_BASIS_W-1:0] wb_basis,
+    input  wire                                          wb_large,
+    input  wire                                          wb_none,
+    input  wire [     `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] wb_toggle,
 
     output wire                     wb_done,
     output wire [`KUF_STREAM_W-1:0] wb_done_stream,
     output wire [ `KUF_BASIS_W-1:0] wb_done_basis
 );
 
+  // Sizes
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam BUF_ROWS = `KUF_SIZE_BUF_ROWS(MAX_WINDOW);
+  localparam BUF_ADDR_W = `KUF_SIZE_BUF_ADDR_W(MAX_WINDOW);
+  localparam SMALL_ROWS = `KUF_SIZE_SMALL_ROWS(MAX_DISTANCE);
+  localparam SMALL_SLOTS = `KUF_SIZE_SMALL_SLOTS(MAX_DISTANCE);
 
   // Write-back states
   localparam WB_STATE_W = 3;
@@ -49,7 +59,7 @@ module kuf_syndrome_buffer (
   reg                        loader_read_reg;
   reg  [     WB_STATE_W-1:0] wb_state_reg;
   reg  [     WB_STATE_W-1:0] wb_state_next;
-  reg  [`KUF_BUF_ADDR_W-1:0] wb_addr_reg;
+  reg  [     BUF_ADDR_W-1:0] wb_addr_reg;
   reg  [`KUF_BUF_DATA_W-1:0] wb_row_reg;
   reg  [  `KUF_STREAM_W-1:0] wb_stream_reg;
   reg  [   `KUF_BASIS_W-1:0] wb_basis_reg;
@@ -60,12 +70,12 @@ module kuf_syndrome_buffer (
   wire                       wb_accept;
   wire                       wb_read;
   wire                       wb_write;
-  wire [`KUF_BUF_ADDR_W-1:0] wb_addr;
+  wire [     BUF_ADDR_W-1:0] wb_addr;
   reg  [`KUF_BUF_DATA_W-1:0] wb_mask;
 
   wire                       ram_ce;
   wire                       ram_we;
-  wire [`KUF_BUF_ADDR_W-1:0] ram_addr;
+  wire [     BUF_ADDR_W-1:0] ram_addr;
   wire [`KUF_BUF_DATA_W-1:0] ram_wdata;
   wire [`KUF_BUF_DATA_W-1:0] ram_rdata;
 
@@ -99,14 +109,14 @@ module kuf_syndrome_buffer (
   always @(*) begin
     wb_mask = {`KUF_BUF_DATA_W{1'b0}};
     if (wb_large) begin
-      wb_mask[`KUF_TILES-1:0] = wb_toggle;
+      wb_mask[TILES-1:0] = wb_toggle;
     end else begin
-      for (row = 0; row < `KUF_SMALL_ROWS; row = row + 1) begin
-        for (slot = 0; slot < `KUF_SMALL_SLOTS; slot = slot + 1) begin
+      for (row = 0; row < SMALL_ROWS; row = row + 1) begin
+        for (slot = 0; slot < SMALL_SLOTS; slot = slot + 1) begin
           if (wb_basis == `KUF_BASIS_Z) begin
-            wb_mask[`KUF_SMALL_Z_LSB+row*`KUF_SMALL_SLOTS+slot] = wb_toggle[row*`KUF_SLOTS+slot];
+            wb_mask[`KUF_SMALL_Z_LSB+row*`KUF_SMALL_SLOTS+slot] = wb_toggle[row*SLOTS+slot];
           end else begin
-            wb_mask[`KUF_SMALL_X_LSB+row*`KUF_SMALL_SLOTS+slot] = wb_toggle[row*`KUF_SLOTS+slot];
+            wb_mask[`KUF_SMALL_X_LSB+row*`KUF_SMALL_SLOTS+slot] = wb_toggle[row*SLOTS+slot];
           end
         end
       end
@@ -181,7 +191,7 @@ module kuf_syndrome_buffer (
   assign ram_wdata = ingest_grant ? bw_data : wb_row_reg;
 
   kuf_ram_sp #(
-      .DEPTH(`KUF_BUF_ROWS),
+      .DEPTH(BUF_ROWS),
       .WIDTH(`KUF_BUF_DATA_W)
   ) u_ram (
       .clk  (clk),

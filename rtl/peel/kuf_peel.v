@@ -4,18 +4,17 @@
 // its root and build the cluster's BFS list over the access bus with up to
 // CREDITS reads in flight, marking each vertex as it is listed. A CAM of the
 // recently listed vertices covers marks that have not reached the array yet.
-// The reverse pass walks the list backwards and emits the parent edge of every
-// vertex left with a defect, toggling its parent's defect in the list.
+// The reverse pass (kuf_peel_reverse) then walks the list backwards and emits
+// the parent edge of every vertex left with a defect.
 
 `include "kuf_defs.vh"
 
 module kuf_peel #(
-    parameter ROWS        = `KUF_ROWS,
-    parameter SLOTS       = `KUF_SLOTS,
-    parameter LAYERS      = `KUF_LAYERS,
-    parameter ACC_LATENCY = `KUF_CMD_DEPTH + `KUF_TILE_PIPE_DEPTH + `KUF_ACC_DEPTH,
-    parameter MIN_DEPTH   = `KUF_MIN_DEPTH,
-    parameter CREDITS     = 4
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter ACC_LATENCY  = 2 * `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE) + `KUF_TILE_PIPE_DEPTH,
+    parameter MIN_DEPTH    = `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE),
+    parameter CREDITS      = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -56,9 +55,11 @@ module kuf_peel #(
     output wire cluster
 );
 
-  localparam TILES = ROWS * SLOTS;
-  localparam VERTICES = LAYERS * TILES;
-  localparam LIST_DEPTH = VERTICES + 1;
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+
+  // Entry 0 is never used, so parent 0 can mean none
+  localparam LIST_DEPTH = `KUF_SIZE_BFS_DEPTH(MAX_DISTANCE, MAX_WINDOW) + 1;
   localparam INDEX_W = $clog2(LIST_DEPTH);
   localparam PORT_W = $clog2(`KUF_PORTS);
   localparam LAYER_W = `KUF_LAYER_W;
@@ -92,11 +93,9 @@ module kuf_peel #(
   localparam [3:0] ST_GATHER_SETTLE = 4'd4;
   localparam [3:0] ST_GATHER_READ = 4'd5;
   localparam [3:0] ST_BFS = 4'd6;
-  localparam [3:0] ST_REV_READ = 4'd7;
-  localparam [3:0] ST_REV_EVAL = 4'd8;
-  localparam [3:0] ST_REV_TOGGLE = 4'd9;
-  localparam [3:0] ST_END = 4'd10;
-  localparam [3:0] ST_DRAIN = 4'd11;
+  localparam [3:0] ST_REVERSE = 4'd7;
+  localparam [3:0] ST_END = 4'd8;
+  localparam [3:0] ST_DRAIN = 4'd9;
 
   // Tiles in odd rows, for the diagonal neighbour offsets; the table covers
   // every tile index so that no lookup runs past its end
@@ -172,8 +171,13 @@ module kuf_peel #(
   reg                         issuer_issue;
 
   // Reverse pass
-  reg     [      INDEX_W-1:0] rev_index_reg;
-  reg     [      INDEX_W-1:0] rev_parent_reg;
+  wire                        rev_start;
+  wire                        rev_active;
+  wire                        rev_done;
+  wire                        rev_ram_ce;
+  wire                        rev_ram_we;
+  wire    [      INDEX_W-1:0] rev_ram_addr;
+  wire    [      ENTRY_W-1:0] rev_ram_wdata;
 
   // List RAM port
   reg                         ram_ce;
@@ -182,13 +186,7 @@ module kuf_peel #(
   reg     [      ENTRY_W-1:0] ram_wdata;
   wire    [      ENTRY_W-1:0] ram_rdata;
 
-  // Edge output register
-  reg                         edge_valid_reg;
-  reg                         edge_end_reg;
-  reg     [      LAYER_W-1:0] edge_layer_reg;
-  reg     [       TILE_W-1:0] edge_tile_reg;
-  reg     [       PORT_W-1:0] edge_port_reg;
-  reg                         edge_load;
+  // End marker on the edge register
   reg                         edge_load_end;
   wire                        edge_free;
 
@@ -368,7 +366,6 @@ module kuf_peel #(
   assign min_sample = ((state_reg == ST_SETTLE) || (state_reg == ST_GATHER_SETTLE))
                       && (settle_reg == {SETTLE_W{1'b0}});
   assign bfs_complete = (state_reg == ST_BFS) && (head_reg == tail_reg) && !issuer_ready_reg;
-  assign edge_free = !edge_valid_reg || edge_ready;
 
   // Engine sequence
   always @(*) begin
@@ -376,7 +373,6 @@ module kuf_peel #(
     min_mode_next = min_mode_reg;
     pointers_clear = 1'b0;
     pointers_boundary = 1'b0;
-    edge_load = 1'b0;
     edge_load_end = 1'b0;
     cluster_done = 1'b0;
     case (state_reg)
@@ -440,32 +436,18 @@ module kuf_peel #(
             cluster_done = 1'b1;
             state_next   = ST_SETTLE;
           end else begin
-            state_next = ST_REV_EVAL;
+            state_next = ST_REVERSE;
           end
         end
       end
-      ST_REV_READ: begin
-        state_next = ST_REV_EVAL;
-      end
-      ST_REV_EVAL: begin
-        if (ram_rdata[E_DEFECT] && !edge_free) begin
-          state_next = ST_REV_EVAL;
-        end else begin
-          edge_load = ram_rdata[E_DEFECT];
-          if (ram_rdata[E_DEFECT] && (ram_rdata[E_PARENT+:INDEX_W] != {INDEX_W{1'b0}})) begin
-            state_next = ST_REV_TOGGLE;
-          end else if (rev_index_reg == 1) begin
-            cluster_done = 1'b1;
-            state_next   = ST_SETTLE;
-          end
+      ST_REVERSE: begin
+        if (rev_done) begin
+          cluster_done = 1'b1;
+          state_next   = ST_SETTLE;
         end
-      end
-      ST_REV_TOGGLE: begin
-        state_next = ST_REV_READ;
       end
       ST_END: begin
         if (edge_free) begin
-          edge_load = 1'b1;
           edge_load_end = 1'b1;
           state_next = ST_DRAIN;
         end
@@ -548,22 +530,11 @@ module kuf_peel #(
         sample_tile_reg,
         sample_layer_reg
       };
-    end else if (state_reg == ST_REV_READ) begin
-      ram_ce   = 1'b1;
-      ram_addr = rev_index_reg;
-    end else if (state_reg == ST_REV_EVAL) begin
-      if (state_next == ST_REV_TOGGLE) begin
-        ram_ce   = 1'b1;
-        ram_addr = ram_rdata[E_PARENT+:INDEX_W];
-      end else if (state_next == ST_REV_EVAL) begin
-        ram_ce   = edge_load || !ram_rdata[E_DEFECT];
-        ram_addr = rev_index_reg - 1'b1;
-      end
-    end else if (state_reg == ST_REV_TOGGLE) begin
-      ram_ce = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = rev_parent_reg;
-      ram_wdata = {!ram_rdata[E_DEFECT], ram_rdata[E_DEFECT-1:0]};
+    end else if (rev_active) begin
+      ram_ce    = rev_ram_ce;
+      ram_we    = rev_ram_we;
+      ram_addr  = rev_ram_addr;
+      ram_wdata = rev_ram_wdata;
     end
   end
 
@@ -678,40 +649,38 @@ module kuf_peel #(
                      + {{(`KUF_ID_W - TILE_W) {1'b0}}, sample_tile_reg} + 1'b1;
   end
 
-  // Reverse pass position
-  always @(posedge clk) begin
-    if (bfs_complete) begin
-      rev_index_reg <= tail_reg - 1'b1;
-    end else if ((state_reg == ST_REV_EVAL) && (state_next == ST_REV_EVAL)
-                 && (edge_load || !ram_rdata[E_DEFECT])) begin
-      rev_index_reg <= rev_index_reg - 1'b1;
-    end else if (state_reg == ST_REV_TOGGLE) begin
-      rev_index_reg <= rev_index_reg - 1'b1;
-    end
-    if (state_next == ST_REV_TOGGLE) begin
-      rev_parent_reg <= ram_rdata[E_PARENT+:INDEX_W];
-    end
-  end
+  // Reverse pass and edge output
+  assign rev_start = bfs_complete && (tail_reg > 1);
 
-  // Edge output
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      edge_valid_reg <= 1'b0;
-    end else if (edge_load) begin
-      edge_valid_reg <= 1'b1;
-    end else if (edge_ready) begin
-      edge_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (edge_load) begin
-      edge_end_reg   <= edge_load_end;
-      edge_layer_reg <= edge_load_end ? {LAYER_W{1'b0}} : ram_rdata[E_LAYER+:LAYER_W];
-      edge_tile_reg  <= edge_load_end ? {TILE_W{1'b0}} : ram_rdata[E_TILE+:TILE_W];
-      edge_port_reg  <= edge_load_end ? {PORT_W{1'b0}} : ram_rdata[E_PORT+:PORT_W];
-    end
-  end
+  kuf_peel_reverse #(
+      .INDEX_W (INDEX_W),
+      .ENTRY_W (ENTRY_W),
+      .E_LAYER (E_LAYER),
+      .E_TILE  (E_TILE),
+      .E_PORT  (E_PORT),
+      .E_PARENT(E_PARENT),
+      .E_DEFECT(E_DEFECT)
+  ) u_reverse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (rev_start),
+      .start_index (tail_reg - 1'b1),
+      .active      (rev_active),
+      .cluster_done(rev_done),
+      .ram_ce      (rev_ram_ce),
+      .ram_we      (rev_ram_we),
+      .ram_addr    (rev_ram_addr),
+      .ram_wdata   (rev_ram_wdata),
+      .ram_rdata   (ram_rdata),
+      .end_load    (edge_load_end),
+      .edge_free   (edge_free),
+      .edge_valid  (edge_valid),
+      .edge_ready  (edge_ready),
+      .edge_end    (edge_end),
+      .edge_layer  (edge_layer),
+      .edge_tile   (edge_tile),
+      .edge_port   (edge_port)
+  );
 
   assign gather_push = (state_reg == ST_GATHER_READ) && resp_valid;
   assign list_push = enq_valid || gather_push || root_direct;
@@ -723,11 +692,6 @@ module kuf_peel #(
   assign acc_layer = acc_layer_reg;
   assign acc_tile = acc_tile_reg;
   assign min_mode = min_mode_reg;
-  assign edge_valid = edge_valid_reg;
-  assign edge_end = edge_end_reg;
-  assign edge_layer = edge_layer_reg;
-  assign edge_tile = edge_tile_reg;
-  assign edge_port = edge_port_reg;
   assign done = done_reg;
   assign cluster = cluster_reg;
 

@@ -3,7 +3,9 @@
 `include "kuf_defs.vh"
 
 module kuf_top #(
-    parameter LINK_SLICES = 0
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter LINK_SLICES  = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,6 +45,18 @@ module kuf_top #(
     output wire irq
 );
 
+  // Build sizes
+  localparam ROWS = `KUF_SIZE_ROWS(MAX_DISTANCE);
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam LAYERS = `KUF_SIZE_LAYERS(MAX_WINDOW);
+  localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
+  localparam TREE_DEPTH = `KUF_SIZE_TREE_DEPTH(MAX_DISTANCE);
+  localparam PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH;
+  localparam ACC_LATENCY = 2 * TREE_DEPTH + PIPE_DEPTH;
+  localparam ROUND_SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
+  localparam BUF_ADDR_W = `KUF_SIZE_BUF_ADDR_W(MAX_WINDOW);
+
   // Format and epochs
   wire [                        `KUF_DIST_W-1:0] fmt_distance;
   wire                                           fmt_erasure;
@@ -65,7 +79,7 @@ module kuf_top #(
 
   // Buffer ports
   wire                                           br_valid;
-  wire [                    `KUF_BUF_ADDR_W-1:0] br_addr;
+  wire [                         BUF_ADDR_W-1:0] br_addr;
   wire                                           br_ready;
   wire                                           br_rdata_valid;
   wire [                    `KUF_BUF_DATA_W-1:0] br_rdata;
@@ -87,11 +101,11 @@ module kuf_top #(
   wire                                           wb_valid;
   wire                                           wb_ready;
   wire [                      `KUF_STREAM_W-1:0] wb_stream;
-  wire [                  `KUF_ROUND_SLOT_W-1:0] wb_slot;
+  wire [                       ROUND_SLOT_W-1:0] wb_slot;
   wire [                       `KUF_BASIS_W-1:0] wb_basis;
   wire                                           wb_large;
   wire                                           wb_none;
-  wire [                         `KUF_TILES-1:0] wb_toggle;
+  wire [                              TILES-1:0] wb_toggle;
   wire                                           wb_done;
   wire [                      `KUF_STREAM_W-1:0] wb_done_stream;
   wire [                       `KUF_BASIS_W-1:0] wb_done_basis;
@@ -115,8 +129,8 @@ module kuf_top #(
   wire [                         `KUF_CMD_W-1:0] cmd_code;
   wire                                           load_valid;
   wire [                       `KUF_LAYER_W-1:0] load_layer;
-  wire [                         `KUF_TILES-1:0] load_defect;
-  wire [                     `KUF_DATA_BITS-1:0] load_erasure;
+  wire [                              TILES-1:0] load_defect;
+  wire [                          DATA_BITS-1:0] load_erasure;
   wire                                           acc_valid;
   wire [                      `KUF_ACC_OP_W-1:0] acc_op;
   wire [                       `KUF_LAYER_W-1:0] acc_layer;
@@ -174,7 +188,7 @@ module kuf_top #(
   wire [                         `KUF_SEQ_W-1:0] rec_seq;
   wire                                           rec_logical;
   wire [                        `KUF_DIST_W-1:0] rec_distance;
-  wire [                     `KUF_DATA_BITS-1:0] rec_mask;
+  wire [                          DATA_BITS-1:0] rec_mask;
   wire                                           rec_flip;
   wire                                           rec_obs;
   wire [                      `KUF_STREAM_W-1:0] frame_rd_stream;
@@ -190,7 +204,10 @@ module kuf_top #(
   assign busy = (|epoch_in_use) || commit_busy || m_axis_tvalid;
 
   // Syndrome ingest and buffer
-  kuf_ingest_path u_ingest_path (
+  kuf_ingest_path #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_ingest_path (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_axis_tdata   (s_axis_tdata),
@@ -239,7 +256,10 @@ module kuf_top #(
   );
 
   // Control and status
-  kuf_csr u_csr (
+  kuf_csr #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_csr (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axil_awaddr     (s_axil_awaddr),
@@ -296,7 +316,13 @@ module kuf_top #(
   );
 
   // Window manager
-  kuf_window_manager u_window_manager (
+  kuf_window_manager #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW),
+      .CMD_DEPTH   (TREE_DEPTH),
+      .PIPE_DEPTH  (PIPE_DEPTH),
+      .CPL_DEPTH   (TREE_DEPTH)
+  ) u_window_manager (
       .clk               (clk),
       .rst_n             (rst_n),
       .rnd_valid         (rnd_valid),
@@ -371,6 +397,9 @@ module kuf_top #(
 
   // Tile array
   kuf_tile_array #(
+      .ROWS       (ROWS),
+      .SLOTS      (SLOTS),
+      .LAYERS     (LAYERS),
       .LINK_SLICES(LINK_SLICES)
   ) u_array (
       .clk                   (clk),
@@ -408,7 +437,12 @@ module kuf_top #(
   );
 
   // Peeling engine: the window's layer counts are held on the array config
-  kuf_peel u_peel (
+  kuf_peel #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW),
+      .ACC_LATENCY (ACC_LATENCY),
+      .MIN_DEPTH   (TREE_DEPTH)
+  ) u_peel (
       .clk                (clk),
       .rst_n              (rst_n),
       .start              (peel_start),
@@ -439,7 +473,10 @@ module kuf_top #(
   );
 
   // Commit unit
-  kuf_commit u_commit (
+  kuf_commit #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_commit (
       .clk               (clk),
       .rst_n             (rst_n),
       .desc_valid        (desc_valid),
@@ -486,7 +523,9 @@ module kuf_top #(
   );
 
   // Correction output
-  kuf_output u_output (
+  kuf_output #(
+      .MAX_DISTANCE(MAX_DISTANCE)
+  ) u_output (
       .clk          (clk),
       .rst_n        (rst_n),
       .rec_valid    (rec_valid),

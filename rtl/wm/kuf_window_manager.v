@@ -10,9 +10,11 @@
 `include "kuf_defs.vh"
 
 module kuf_window_manager #(
-    parameter CMD_DEPTH  = `KUF_CMD_DEPTH,
-    parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
-    parameter CPL_DEPTH  = `KUF_CPL_DEPTH
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter CMD_DEPTH    = `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE),
+    parameter PIPE_DEPTH   = `KUF_TILE_PIPE_DEPTH,
+    parameter CPL_DEPTH    = `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE)
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,11 +33,11 @@ module kuf_window_manager #(
     output wire [ `KUF_LAYER_W-1:0] rel_count,
 
     // Buffer read
-    output wire                       br_valid,
-    output wire [`KUF_BUF_ADDR_W-1:0] br_addr,
-    input  wire                       br_ready,
-    input  wire                       br_rdata_valid,
-    input  wire [`KUF_BUF_DATA_W-1:0] br_rdata,
+    output wire                                        br_valid,
+    output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    input  wire                                        br_ready,
+    input  wire                                        br_rdata_valid,
+    input  wire [                 `KUF_BUF_DATA_W-1:0] br_rdata,
 
     // Write-back done
     input wire                     wb_done,
@@ -84,73 +86,75 @@ module kuf_window_manager #(
     output wire                        stat_grow_step,
 
     // Tile array
-    output wire [   `KUF_DIST_W-1:0] cfg_distance,
-    output wire [  `KUF_LAYER_W-1:0] cfg_layers,
-    output wire [  `KUF_LAYER_W-1:0] cfg_commit_layers,
-    output wire                      cfg_final,
-    output wire                      cfg_time_edges,
-    output wire                      cmd_valid,
-    output wire [    `KUF_CMD_W-1:0] cmd_code,
-    output wire                      load_valid,
-    output wire [  `KUF_LAYER_W-1:0] load_layer,
-    output wire [    `KUF_TILES-1:0] load_defect,
-    output wire [`KUF_DATA_BITS-1:0] load_erasure,
-    output wire                      acc_valid,
-    output wire [ `KUF_ACC_OP_W-1:0] acc_op,
-    output wire [  `KUF_LAYER_W-1:0] acc_layer,
-    output wire [   `KUF_TILE_W-1:0] acc_tile,
-    input  wire                      token_valid,
-    input  wire [     `KUF_ID_W-1:0] token_root,
-    output wire                      token_ready,
-    input  wire                      cpl_active,
-    input  wire                      cpl_odd
+    output wire [                      `KUF_DIST_W-1:0] cfg_distance,
+    output wire [                     `KUF_LAYER_W-1:0] cfg_layers,
+    output wire [                     `KUF_LAYER_W-1:0] cfg_commit_layers,
+    output wire                                         cfg_final,
+    output wire                                         cfg_time_edges,
+    output wire                                         cmd_valid,
+    output wire [                       `KUF_CMD_W-1:0] cmd_code,
+    output wire                                         load_valid,
+    output wire [                     `KUF_LAYER_W-1:0] load_layer,
+    output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_defect,
+    output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] load_erasure,
+    output wire                                         acc_valid,
+    output wire [                    `KUF_ACC_OP_W-1:0] acc_op,
+    output wire [                     `KUF_LAYER_W-1:0] acc_layer,
+    output wire [                      `KUF_TILE_W-1:0] acc_tile,
+    input  wire                                         token_valid,
+    input  wire [                        `KUF_ID_W-1:0] token_root,
+    output wire                                         token_ready,
+    input  wire                                         cpl_active,
+    input  wire                                         cpl_odd
 );
 
   // Stream unit to sequencer
-  wire                                     job_valid;
-  wire                                     job_ready;
-  wire [                `KUF_STREAM_W-1:0] job_stream;
-  wire [                   `KUF_SEQ_W-1:0] job_first_seq;
-  wire [                 `KUF_LAYER_W-1:0] job_layers;
-  wire [                 `KUF_LAYER_W-1:0] job_commit_layers;
-  wire                                     job_final;
-  wire                                     job_first_of_run;
-  wire [                  `KUF_DIST_W-1:0] job_distance;
-  wire [                 `KUF_BASIS_W-1:0] job_basis;
-  wire                                     job_codecap;
-  wire                                     job_erasure;
-  wire                                     job_logical;
-  wire [                 `KUF_EPOCH_W-1:0] job_epoch;
-  wire                                     job_done;
-  wire [                `KUF_STREAM_W-1:0] job_done_stream;
-  wire [               2*`KUF_STREAMS-1:0] wb_pending;
-  wire                                     issue_valid;
-  wire [                `KUF_STREAM_W-1:0] issue_stream;
-  wire [                 `KUF_BASIS_W-1:0] issue_basis;
-  wire [                 `KUF_LAYER_W-1:0] issue_commit_layers;
-  wire                                     issue_last;
-  wire [                 `KUF_EPOCH_W-1:0] issue_epoch;
+  wire                                          job_valid;
+  wire                                          job_ready;
+  wire [                     `KUF_STREAM_W-1:0] job_stream;
+  wire [                        `KUF_SEQ_W-1:0] job_first_seq;
+  wire [                      `KUF_LAYER_W-1:0] job_layers;
+  wire [                      `KUF_LAYER_W-1:0] job_commit_layers;
+  wire                                          job_final;
+  wire                                          job_first_of_run;
+  wire [                       `KUF_DIST_W-1:0] job_distance;
+  wire [                      `KUF_BASIS_W-1:0] job_basis;
+  wire                                          job_codecap;
+  wire                                          job_erasure;
+  wire                                          job_logical;
+  wire [                      `KUF_EPOCH_W-1:0] job_epoch;
+  wire                                          job_done;
+  wire [                     `KUF_STREAM_W-1:0] job_done_stream;
+  wire [                    2*`KUF_STREAMS-1:0] wb_pending;
+  wire                                          issue_valid;
+  wire [                     `KUF_STREAM_W-1:0] issue_stream;
+  wire [                      `KUF_BASIS_W-1:0] issue_basis;
+  wire [                      `KUF_LAYER_W-1:0] issue_commit_layers;
+  wire                                          issue_last;
+  wire [                      `KUF_EPOCH_W-1:0] issue_epoch;
 
   // Loader control
-  wire                                     loader_start;
-  wire [                `KUF_STREAM_W-1:0] loader_stream;
-  wire [`KUF_BUF_ADDR_W-`KUF_STREAM_W-1:0] loader_first_slot;
-  wire [                 `KUF_BASIS_W-1:0] loader_basis;
-  wire                                     loader_erasure;
-  wire                                     loader_last;
+  wire                                          loader_start;
+  wire [                     `KUF_STREAM_W-1:0] loader_stream;
+  wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot;
+  wire [                      `KUF_BASIS_W-1:0] loader_basis;
+  wire                                          loader_erasure;
+  wire                                          loader_last;
 
   // Tokens and access bus
-  wire                                     peel_mode;
-  wire                                     toggle_valid;
-  wire [                 `KUF_LAYER_W-1:0] toggle_layer;
-  wire [                  `KUF_TILE_W-1:0] toggle_tile;
-  wire                                     token_busy;
+  wire                                          peel_mode;
+  wire                                          toggle_valid;
+  wire [                      `KUF_LAYER_W-1:0] toggle_layer;
+  wire [                       `KUF_TILE_W-1:0] toggle_tile;
+  wire                                          token_busy;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                     phase_done;
+  wire                                          phase_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  kuf_wm_streams u_streams (
+  kuf_wm_streams #(
+      .MAX_WINDOW(MAX_WINDOW)
+  ) u_streams (
       .clk                (clk),
       .rst_n              (rst_n),
       .rnd_valid          (rnd_valid),
@@ -202,9 +206,11 @@ module kuf_window_manager #(
   );
 
   kuf_wm_sequencer #(
-      .CMD_DEPTH (CMD_DEPTH),
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW(MAX_WINDOW),
+      .CMD_DEPTH(CMD_DEPTH),
       .PIPE_DEPTH(PIPE_DEPTH),
-      .CPL_DEPTH (CPL_DEPTH)
+      .CPL_DEPTH(CPL_DEPTH)
   ) u_sequencer (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -269,7 +275,10 @@ module kuf_window_manager #(
       .phase_done         (phase_done)
   );
 
-  kuf_wm_loader u_loader (
+  kuf_wm_loader #(
+      .MAX_DISTANCE(MAX_DISTANCE),
+      .MAX_WINDOW  (MAX_WINDOW)
+  ) u_loader (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (loader_start),
@@ -291,7 +300,9 @@ module kuf_window_manager #(
       .load_last     (loader_last)
   );
 
-  kuf_wm_tokens u_tokens (
+  kuf_wm_tokens #(
+      .TILES(`KUF_SIZE_TILES(MAX_DISTANCE))
+  ) u_tokens (
       .clk         (clk),
       .rst_n       (rst_n),
       .peel_mode   (peel_mode),

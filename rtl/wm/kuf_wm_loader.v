@@ -10,78 +10,90 @@
 
 `include "kuf_defs.vh"
 
-module kuf_wm_loader (
+module kuf_wm_loader #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
-    input wire                                     start,
-    input wire [                `KUF_STREAM_W-1:0] stream,
-    input wire [`KUF_BUF_ADDR_W-`KUF_STREAM_W-1:0] first_slot,
-    input wire [                 `KUF_LAYER_W-1:0] layers,
-    input wire [                  `KUF_DIST_W-1:0] distance,
-    input wire [                 `KUF_BASIS_W-1:0] basis,
-    input wire                                     erasure,
+    input wire                                          start,
+    input wire [                     `KUF_STREAM_W-1:0] stream,
+    input wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] first_slot,
+    input wire [                      `KUF_LAYER_W-1:0] layers,
+    input wire [                       `KUF_DIST_W-1:0] distance,
+    input wire [                      `KUF_BASIS_W-1:0] basis,
+    input wire                                          erasure,
 
-    output wire                       br_valid,
-    output wire [`KUF_BUF_ADDR_W-1:0] br_addr,
-    input  wire                       br_ready,
-    input  wire                       br_rdata_valid,
-    input  wire [`KUF_BUF_DATA_W-1:0] br_rdata,
+    output wire                                        br_valid,
+    output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    input  wire                                        br_ready,
+    input  wire                                        br_rdata_valid,
+    input  wire [                 `KUF_BUF_DATA_W-1:0] br_rdata,
 
-    output wire                      load_valid,
-    output wire [  `KUF_LAYER_W-1:0] load_layer,
-    output wire [    `KUF_TILES-1:0] load_defect,
-    output wire [`KUF_DATA_BITS-1:0] load_erasure,
-    output wire                      load_last
+    output wire                                         load_valid,
+    output wire [                     `KUF_LAYER_W-1:0] load_layer,
+    output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_defect,
+    output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] load_erasure,
+    output wire                                         load_last
 );
 
-  localparam SLOT_W = `KUF_BUF_ADDR_W - `KUF_STREAM_W;
+  localparam SLOTS = `KUF_SIZE_SLOTS(MAX_DISTANCE);
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam DATA_COLS = `KUF_SIZE_DATA_COLS(MAX_DISTANCE);
+  localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
+  localparam SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
   localparam LAYER_W = `KUF_LAYER_W;
-  localparam DATA_COLS = `KUF_DATA_COLS;
-  localparam SMALL_DATA = `KUF_SMALL_DATA;
-  localparam SPILL_LSB = `KUF_TILES;
-  localparam SPILL_W = `KUF_DATA_BITS - `KUF_BUF_DATA_W;
+  localparam LARGE_BUILD = (MAX_DISTANCE > `KUF_SMALL_DIST_MAX);
+  localparam SMALL_ROWS = `KUF_SIZE_SMALL_ROWS(MAX_DISTANCE);
+  localparam SMALL_SLOTS = `KUF_SIZE_SMALL_SLOTS(MAX_DISTANCE);
+  localparam SMALL_DATA = `KUF_SIZE_SMALL_DATA(MAX_DISTANCE);
+  localparam SPILL_LSB = TILES;
+  localparam SPILL = (DATA_BITS > `KUF_BUF_DATA_W);
+  localparam SPILL_W = SPILL ? DATA_BITS - `KUF_BUF_DATA_W : 1;
+  localparam ROW_DATA_W = SPILL ? `KUF_BUF_DATA_W : DATA_BITS;
   localparam ROW_BASIS = 1'b0;
   localparam ROW_ERASURE = 1'b1;
 
   // Request side
-  reg                          req_active_reg;
-  reg     [       LAYER_W-1:0] req_layer_reg;
-  reg     [        SLOT_W-1:0] req_slot_reg;
-  reg                          req_row_reg;
-  reg     [ `KUF_STREAM_W-1:0] stream_reg;
-  reg     [       LAYER_W-1:0] layers_reg;
-  reg     [   `KUF_DIST_W-1:0] distance_reg;
-  reg                          basis_z_reg;
-  reg                          erasure_reg;
-  reg                          large_reg;
-  wire                         request_taken;
-  wire                         row_last;
-  wire    [               1:0] large_row;
+  reg                         req_active_reg;
+  reg     [      LAYER_W-1:0] req_layer_reg;
+  reg     [       SLOT_W-1:0] req_slot_reg;
+  reg                         req_row_reg;
+  reg     [`KUF_STREAM_W-1:0] stream_reg;
+  reg     [      LAYER_W-1:0] layers_reg;
+  reg     [  `KUF_DIST_W-1:0] distance_reg;
+  reg                         basis_z_reg;
+  reg                         erasure_reg;
+  reg                         large_reg;
+  wire                        request_taken;
+  wire                        row_last;
+  wire    [              1:0] large_row;
+  wire    [    DATA_BITS-1:0] basis_spill;
 
   // Response side
-  reg                          tag_row_reg;
-  reg                          tag_last_reg;
-  reg     [       LAYER_W-1:0] tag_layer_reg;
-  reg     [    `KUF_TILES-1:0] defect_hold_reg;
-  reg     [`KUF_DATA_BITS-1:0] physical_hold_reg;
-  reg                          hold_valid_reg;
-  reg     [       LAYER_W-1:0] hold_layer_reg;
-  reg     [    `KUF_TILES-1:0] small_defect;
-  reg     [`KUF_DATA_BITS-1:0] small_physical;
+  reg                         tag_row_reg;
+  reg                         tag_last_reg;
+  reg     [      LAYER_W-1:0] tag_layer_reg;
+  reg     [        TILES-1:0] defect_hold_reg;
+  reg     [    DATA_BITS-1:0] physical_hold_reg;
+  reg                         hold_valid_reg;
+  reg     [      LAYER_W-1:0] hold_layer_reg;
+  reg     [        TILES-1:0] small_defect;
+  reg     [    DATA_BITS-1:0] small_physical;
 
   // Beat
-  reg                          beat_valid_reg;
-  reg     [       LAYER_W-1:0] beat_layer_reg;
-  reg     [    `KUF_TILES-1:0] beat_defect_reg;
-  reg     [`KUF_DATA_BITS-1:0] beat_erasure_reg;
-  reg     [`KUF_DATA_BITS-1:0] image;
+  reg                         beat_valid_reg;
+  reg     [      LAYER_W-1:0] beat_layer_reg;
+  reg     [        TILES-1:0] beat_defect_reg;
+  reg     [    DATA_BITS-1:0] beat_erasure_reg;
+  reg     [    DATA_BITS-1:0] image;
 
-  integer                      r;
-  integer                      m;
-  integer                      a;
-  integer                      b;
-  integer                      d;
+  integer                     r;
+  integer                     m;
+  integer                     a;
+  integer                     b;
+  integer                     d;
 
   // Request sequence
   assign request_taken = req_active_reg && br_ready;
@@ -104,7 +116,7 @@ module kuf_wm_loader (
       distance_reg <= distance;
       basis_z_reg <= (basis == `KUF_BASIS_Z);
       erasure_reg <= erasure;
-      large_reg <= (distance > `KUF_SMALL_DIST_MAX);
+      large_reg <= LARGE_BUILD && (distance > `KUF_SMALL_DIST_MAX);
       req_layer_reg <= {LAYER_W{1'b0}};
       req_slot_reg <= first_slot;
       req_row_reg <= ROW_BASIS;
@@ -135,21 +147,32 @@ module kuf_wm_loader (
 
   // Small row: events at 4r + m go to tile 8r + m, erasures from stride 9 to stride 17
   always @(*) begin
-    small_defect = {`KUF_TILES{1'b0}};
-    for (r = 0; r < `KUF_SMALL_ROWS; r = r + 1) begin
-      for (m = 0; m < `KUF_SMALL_SLOTS; m = m + 1) begin
-        small_defect[r*`KUF_SLOTS+m] = basis_z_reg ?
+    small_defect = {TILES{1'b0}};
+    for (r = 0; r < SMALL_ROWS; r = r + 1) begin
+      for (m = 0; m < SMALL_SLOTS; m = m + 1) begin
+        small_defect[r*SLOTS+m] = basis_z_reg ?
             br_rdata[`KUF_SMALL_Z_LSB+r*`KUF_SMALL_SLOTS+m] :
             br_rdata[`KUF_SMALL_X_LSB+r*`KUF_SMALL_SLOTS+m];
       end
     end
-    small_physical = {`KUF_DATA_BITS{1'b0}};
+    small_physical = {DATA_BITS{1'b0}};
     for (a = 0; a < SMALL_DATA; a = a + 1) begin
       for (b = 0; b < SMALL_DATA; b = b + 1) begin
-        small_physical[a*DATA_COLS+b] = erasure_reg && br_rdata[`KUF_SMALL_E_LSB+a*SMALL_DATA+b];
+        small_physical[a*DATA_COLS+b] = erasure_reg && br_rdata[`KUF_SMALL_E_LSB+a*`KUF_SMALL_DATA+b];
       end
     end
   end
+
+  // Flags past the row width come from the spill field of the basis row
+  generate
+    if (SPILL) begin : g_spill
+      assign basis_spill = {
+        erasure_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
+      };
+    end else begin : g_no_spill
+      assign basis_spill = {DATA_BITS{1'b0}};
+    end
+  endgenerate
 
   // Row capture
   always @(posedge clk) begin
@@ -158,12 +181,10 @@ module kuf_wm_loader (
         defect_hold_reg   <= small_defect;
         physical_hold_reg <= small_physical;
       end else if (tag_row_reg == ROW_BASIS) begin
-        defect_hold_reg <= br_rdata[`KUF_TILES-1:0];
-        physical_hold_reg <= {
-          erasure_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
-        };
+        defect_hold_reg   <= br_rdata[TILES-1:0];
+        physical_hold_reg <= basis_spill;
       end else begin
-        physical_hold_reg[`KUF_BUF_DATA_W-1:0] <= br_rdata;
+        physical_hold_reg[ROW_DATA_W-1:0] <= br_rdata[ROW_DATA_W-1:0];
       end
       hold_layer_reg <= tag_layer_reg;
     end
@@ -181,8 +202,8 @@ module kuf_wm_loader (
   always @(*) begin
     image = physical_hold_reg;
     if (basis_z_reg) begin
-      image = {`KUF_DATA_BITS{1'b0}};
-      for (d = `KUF_DIST_MIN; d <= `KUF_DIST_MAX; d = d + 2) begin
+      image = {DATA_BITS{1'b0}};
+      for (d = `KUF_DIST_MIN; d <= MAX_DISTANCE; d = d + 2) begin
         if (distance_reg == d[`KUF_DIST_W-1:0]) begin
           for (a = 0; a < d; a = a + 1) begin
             for (b = 0; b < d; b = b + 1) begin

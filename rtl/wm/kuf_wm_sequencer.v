@@ -11,9 +11,11 @@
 `include "kuf_defs.vh"
 
 module kuf_wm_sequencer #(
-    parameter CMD_DEPTH  = `KUF_CMD_DEPTH,
-    parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
-    parameter CPL_DEPTH  = `KUF_CPL_DEPTH
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter CMD_DEPTH    = `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE),
+    parameter PIPE_DEPTH   = `KUF_TILE_PIPE_DEPTH,
+    parameter CPL_DEPTH    = `KUF_SIZE_TREE_DEPTH(`KUF_MAX_DISTANCE)
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,12 +45,12 @@ module kuf_wm_sequencer #(
     output wire                      issue_last,
     output wire [  `KUF_EPOCH_W-1:0] issue_epoch,
 
-    output wire                                     loader_start,
-    output wire [                `KUF_STREAM_W-1:0] loader_stream,
-    output wire [`KUF_BUF_ADDR_W-`KUF_STREAM_W-1:0] loader_first_slot,
-    output wire [                 `KUF_BASIS_W-1:0] loader_basis,
-    output wire                                     loader_erasure,
-    input  wire                                     loader_last,
+    output wire                                          loader_start,
+    output wire [                     `KUF_STREAM_W-1:0] loader_stream,
+    output wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot,
+    output wire [                      `KUF_BASIS_W-1:0] loader_basis,
+    output wire                                          loader_erasure,
+    input  wire                                          loader_last,
 
     output wire [ `KUF_DIST_W-1:0] cfg_distance,
     output wire [`KUF_LAYER_W-1:0] cfg_layers,
@@ -299,7 +301,7 @@ module kuf_wm_sequencer #(
       stream_reg <= {`KUF_STREAM_W{1'b0}};
       basis_reg <= `KUF_BASIS_X;
       last_basis_reg <= 1'b1;
-      distance_reg <= `KUF_DIST_MAX;
+      distance_reg <= MAX_DISTANCE[`KUF_DIST_W-1:0];
       layers_reg <= {`KUF_LAYER_W{1'b0}};
       commit_layers_reg <= {`KUF_LAYER_W{1'b0}};
       final_reg <= 1'b0;
@@ -360,7 +362,7 @@ module kuf_wm_sequencer #(
 
   assign loader_start = (state_reg == ST_WAIT_WB) && wb_clear;
   assign loader_stream = stream_reg;
-  assign loader_first_slot = first_seq_reg[`KUF_BUF_ADDR_W-`KUF_STREAM_W-1:0];
+  assign loader_first_slot = first_seq_reg[`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0];
   assign loader_basis = basis_reg;
   assign loader_erasure = erasure_reg;
 

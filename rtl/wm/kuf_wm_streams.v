@@ -9,7 +9,9 @@
 
 `include "kuf_defs.vh"
 
-module kuf_wm_streams (
+module kuf_wm_streams #(
+    parameter MAX_WINDOW = `KUF_MAX_WINDOW
+) (
     input wire clk,
     input wire rst_n,
 
@@ -69,12 +71,13 @@ module kuf_wm_streams (
   localparam STREAMS = `KUF_STREAMS;
   localparam EPOCHS = `KUF_EPOCHS;
   localparam LAYER_W = `KUF_LAYER_W;
-  localparam SLOT_W = `KUF_BUF_ADDR_W - `KUF_STREAM_W;
-  localparam SLOTS = `KUF_SLOTS_PER_STREAM;
-  localparam COUNT_W = SLOT_W + 1;
-  localparam EPOCH_COUNT_W = `KUF_BUF_ADDR_W + 1;
+  localparam BUF_ADDR_W = `KUF_SIZE_BUF_ADDR_W(MAX_WINDOW);
+  localparam SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
+  localparam SLOTS = `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW);
+  localparam COUNT_W = LAYER_W + 1;
+  localparam EPOCH_COUNT_W = ((BUF_ADDR_W > LAYER_W) ? BUF_ADDR_W : LAYER_W) + 1;
   localparam META_W = `KUF_EPOCH_W + LAYER_W;
-  localparam WIN_MAX = `KUF_WIN_MAX;
+  localparam WIN_MAX = MAX_WINDOW;
 
   // Selector states
   localparam SEL_STATE_W = 2;
@@ -84,114 +87,114 @@ module kuf_wm_streams (
   localparam SEL_DECIDE = 2'd3;
 
   // Per-stream state
-  reg     [     `KUF_SEQ_W-1:0] pointer_reg           [  0:STREAMS-1];
-  reg     [        COUNT_W-1:0] count_reg             [  0:STREAMS-1];
-  reg     [          SLOTS-1:0] eor_reg               [  0:STREAMS-1];
-  reg     [        LAYER_W-1:0] stagger_reg           [  0:STREAMS-1];
-  reg     [        STREAMS-1:0] next_start_reg;
-  reg     [        STREAMS-1:0] run_fresh_reg;
-  reg     [        STREAMS-1:0] in_sequencer_reg;
-  reg     [  EPOCH_COUNT_W-1:0] epoch_count_reg       [   0:EPOCHS-1];
+  reg     [   `KUF_SEQ_W-1:0] pointer_reg           [  0:STREAMS-1];
+  reg     [      COUNT_W-1:0] count_reg             [  0:STREAMS-1];
+  reg     [        SLOTS-1:0] eor_reg               [  0:STREAMS-1];
+  reg     [      LAYER_W-1:0] stagger_reg           [  0:STREAMS-1];
+  reg     [      STREAMS-1:0] next_start_reg;
+  reg     [      STREAMS-1:0] run_fresh_reg;
+  reg     [      STREAMS-1:0] in_sequencer_reg;
+  reg     [EPOCH_COUNT_W-1:0] epoch_count_reg       [   0:EPOCHS-1];
 
   // Notice pipeline
-  reg                           p1_rnd_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] p1_rnd_stream_reg;
-  reg                           p1_rnd_eor_reg;
-  reg     [   `KUF_EPOCH_W-1:0] p1_rnd_epoch_reg;
-  reg                           p1_mark_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] p1_mark_stream_reg;
-  reg                           p2_rnd_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] p2_rnd_stream_reg;
-  reg                           p2_rnd_eor_reg;
-  reg     [   `KUF_EPOCH_W-1:0] p2_rnd_epoch_reg;
-  reg                           p2_start_reg;
-  reg     [        LAYER_W-1:0] p2_stagger_reg;
-  reg                           p2_mark_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] p2_mark_stream_reg;
-  wire                          p1_start;
-  wire    [        LAYER_W-1:0] p1_stagger;
+  reg                         p1_rnd_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] p1_rnd_stream_reg;
+  reg                         p1_rnd_eor_reg;
+  reg     [ `KUF_EPOCH_W-1:0] p1_rnd_epoch_reg;
+  reg                         p1_mark_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] p1_mark_stream_reg;
+  reg                         p2_rnd_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] p2_rnd_stream_reg;
+  reg                         p2_rnd_eor_reg;
+  reg     [ `KUF_EPOCH_W-1:0] p2_rnd_epoch_reg;
+  reg                         p2_start_reg;
+  reg     [      LAYER_W-1:0] p2_stagger_reg;
+  reg                         p2_mark_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] p2_mark_stream_reg;
+  wire                        p1_start;
+  wire    [      LAYER_W-1:0] p1_stagger;
 
   // Write-back tracking
-  reg     [      2*STREAMS-1:0] wb_pending_reg;
-  reg     [      2*STREAMS-1:0] record_last_reg;
-  reg     [        LAYER_W-1:0] record_count_reg      [0:2*STREAMS-1];
-  reg     [   `KUF_EPOCH_W-1:0] record_epoch_reg      [0:2*STREAMS-1];
-  reg                           rel_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] rel_stream_reg;
-  reg     [        LAYER_W-1:0] rel_count_reg;
-  reg     [   `KUF_EPOCH_W-1:0] rel_epoch_reg;
-  reg                           done_valid_reg;
-  reg     [                2:0] done_index_reg;
-  wire    [                2:0] done_index;
-  wire                          release_now;
-  wire    [   `KUF_EPOCH_W-1:0] release_epoch;
-  wire    [        LAYER_W-1:0] release_count;
-  wire    [                2:0] issue_index;
+  reg     [    2*STREAMS-1:0] wb_pending_reg;
+  reg     [    2*STREAMS-1:0] record_last_reg;
+  reg     [      LAYER_W-1:0] record_count_reg      [0:2*STREAMS-1];
+  reg     [ `KUF_EPOCH_W-1:0] record_epoch_reg      [0:2*STREAMS-1];
+  reg                         rel_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] rel_stream_reg;
+  reg     [      LAYER_W-1:0] rel_count_reg;
+  reg     [ `KUF_EPOCH_W-1:0] rel_epoch_reg;
+  reg                         done_valid_reg;
+  reg     [              2:0] done_index_reg;
+  wire    [              2:0] done_index;
+  wire                        release_now;
+  wire    [ `KUF_EPOCH_W-1:0] release_epoch;
+  wire    [      LAYER_W-1:0] release_count;
+  wire    [              2:0] issue_index;
 
   // Selector
-  reg     [    SEL_STATE_W-1:0] sel_state_reg;
-  reg     [  `KUF_STREAM_W-1:0] cand_reg;
-  reg     [        COUNT_W-1:0] snap_count_reg;
-  reg     [     `KUF_SEQ_W-1:0] snap_pointer_reg;
-  reg                           snap_fresh_reg;
-  reg     [        WIN_MAX-1:0] snap_eor_reg;
-  reg     [        LAYER_W-1:0] sel_window_len_reg;
-  reg     [        LAYER_W-1:0] sel_commit_len_reg;
-  reg     [        LAYER_W-1:0] sel_limit_reg;
-  reg     [    `KUF_DIST_W-1:0] sel_distance_reg;
-  reg     [   `KUF_BASIS_W-1:0] sel_basis_reg;
-  reg                           sel_codecap_reg;
-  reg                           sel_erasure_reg;
-  reg                           sel_logical_reg;
-  reg     [   `KUF_EPOCH_W-1:0] sel_epoch_reg;
-  reg                           sel_found_reg;
-  reg     [        LAYER_W-1:0] sel_first_eor_reg;
-  wire                          sel_read;
-  wire                          sel_skip;
-  wire                          sel_epoch_go;
-  reg     [        WIN_MAX-1:0] eor_window;
-  wire    [   `KUF_EPOCH_W-1:0] meta_epoch;
-  wire    [        LAYER_W-1:0] meta_stagger;
-  wire    [        LAYER_W-1:0] half_window;
-  wire    [        LAYER_W-1:0] stagger_use;
-  wire    [        LAYER_W-1:0] window_len;
-  wire    [        LAYER_W-1:0] commit_len;
-  reg     [        WIN_MAX-1:0] limit_mask;
-  reg                           search_found;
-  reg     [        LAYER_W-1:0] search_first;
-  wire                          sel_ready;
-  wire                          sel_eligible;
-  wire                          sel_take;
-  wire    [        LAYER_W-1:0] take_layers;
-  wire    [        LAYER_W-1:0] take_commit;
-  wire                          take_final;
+  reg     [  SEL_STATE_W-1:0] sel_state_reg;
+  reg     [`KUF_STREAM_W-1:0] cand_reg;
+  reg     [      COUNT_W-1:0] snap_count_reg;
+  reg     [   `KUF_SEQ_W-1:0] snap_pointer_reg;
+  reg                         snap_fresh_reg;
+  reg     [      WIN_MAX-1:0] snap_eor_reg;
+  reg     [      LAYER_W-1:0] sel_window_len_reg;
+  reg     [      LAYER_W-1:0] sel_commit_len_reg;
+  reg     [      LAYER_W-1:0] sel_limit_reg;
+  reg     [  `KUF_DIST_W-1:0] sel_distance_reg;
+  reg     [ `KUF_BASIS_W-1:0] sel_basis_reg;
+  reg                         sel_codecap_reg;
+  reg                         sel_erasure_reg;
+  reg                         sel_logical_reg;
+  reg     [ `KUF_EPOCH_W-1:0] sel_epoch_reg;
+  reg                         sel_found_reg;
+  reg     [      LAYER_W-1:0] sel_first_eor_reg;
+  wire                        sel_read;
+  wire                        sel_skip;
+  wire                        sel_epoch_go;
+  reg     [      WIN_MAX-1:0] eor_window;
+  wire    [ `KUF_EPOCH_W-1:0] meta_epoch;
+  wire    [      LAYER_W-1:0] meta_stagger;
+  wire    [      LAYER_W-1:0] half_window;
+  wire    [      LAYER_W-1:0] stagger_use;
+  wire    [      LAYER_W-1:0] window_len;
+  wire    [      LAYER_W-1:0] commit_len;
+  reg     [      WIN_MAX-1:0] limit_mask;
+  reg                         search_found;
+  reg     [      LAYER_W-1:0] search_first;
+  wire                        sel_ready;
+  wire                        sel_eligible;
+  wire                        sel_take;
+  wire    [      LAYER_W-1:0] take_layers;
+  wire    [      LAYER_W-1:0] take_commit;
+  wire                        take_final;
 
   // Job register
-  reg                           job_valid_reg;
-  reg     [  `KUF_STREAM_W-1:0] job_stream_reg;
-  reg     [     `KUF_SEQ_W-1:0] job_first_seq_reg;
-  reg     [        LAYER_W-1:0] job_layers_reg;
-  reg     [        LAYER_W-1:0] job_commit_layers_reg;
-  reg                           job_final_reg;
-  reg                           job_first_of_run_reg;
-  reg     [    `KUF_DIST_W-1:0] job_distance_reg;
-  reg     [   `KUF_BASIS_W-1:0] job_basis_reg;
-  reg                           job_codecap_reg;
-  reg                           job_erasure_reg;
-  reg                           job_logical_reg;
-  reg     [   `KUF_EPOCH_W-1:0] job_epoch_reg;
+  reg                         job_valid_reg;
+  reg     [`KUF_STREAM_W-1:0] job_stream_reg;
+  reg     [   `KUF_SEQ_W-1:0] job_first_seq_reg;
+  reg     [      LAYER_W-1:0] job_layers_reg;
+  reg     [      LAYER_W-1:0] job_commit_layers_reg;
+  reg                         job_final_reg;
+  reg                         job_first_of_run_reg;
+  reg     [  `KUF_DIST_W-1:0] job_distance_reg;
+  reg     [ `KUF_BASIS_W-1:0] job_basis_reg;
+  reg                         job_codecap_reg;
+  reg                         job_erasure_reg;
+  reg                         job_logical_reg;
+  reg     [ `KUF_EPOCH_W-1:0] job_epoch_reg;
 
   // Slot RAM
-  wire                          meta_ce;
-  wire                          meta_we;
-  wire    [`KUF_BUF_ADDR_W-1:0] meta_addr;
-  wire    [         META_W-1:0] meta_wdata;
-  wire    [         META_W-1:0] meta_rdata;
-  wire    [         SLOT_W-1:0] new_slot;
+  wire                        meta_ce;
+  wire                        meta_we;
+  wire    [   BUF_ADDR_W-1:0] meta_addr;
+  wire    [       META_W-1:0] meta_wdata;
+  wire    [       META_W-1:0] meta_rdata;
+  wire    [       SLOT_W-1:0] new_slot;
 
-  integer                       s;
-  integer                       e;
-  integer                       i;
+  integer                     s;
+  integer                     e;
+  integer                     i;
 
   // Notice stage 1: stagger of a run's first round
   always @(posedge clk) begin
@@ -275,7 +278,7 @@ module kuf_wm_streams (
   assign meta_wdata = {p2_rnd_epoch_reg, p2_stagger_reg};
 
   kuf_ram_sp #(
-      .DEPTH(`KUF_BUF_ROWS),
+      .DEPTH(`KUF_SIZE_BUF_ROWS(MAX_WINDOW)),
       .WIDTH(META_W)
   ) u_slot_ram (
       .clk  (clk),

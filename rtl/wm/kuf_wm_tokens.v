@@ -7,7 +7,9 @@
 
 `include "kuf_defs.vh"
 
-module kuf_wm_tokens (
+module kuf_wm_tokens #(
+    parameter TILES = `KUF_SIZE_TILES(`KUF_MAX_DISTANCE)
+) (
     input wire clk,
     input wire rst_n,
     input wire peel_mode,
@@ -30,7 +32,9 @@ module kuf_wm_tokens (
   assign token_ready = rst_n && !peel_mode;
   assign accept = token_valid && token_ready && (token_root != {`KUF_ID_W{1'b0}});
 
-  kuf_vertex_split u_split (
+  kuf_vertex_split #(
+      .TILES(TILES)
+  ) u_split (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (accept),
