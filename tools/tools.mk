@@ -6,8 +6,9 @@ FLOW_HOME  ?= /opt/orfs/flow
 
 .PHONY: elab elab-%
 
-# Whole-design read: latches, loops, undriven and multiply driven nets are refused
-ELAB_BUILDS ?= $(filter kuf_top,$(LINT_BUILDS))
+# Whole-design read: latches, loops, undriven and multiply driven nets are
+# refused. A build takes the file list and parameters of its lint entry.
+ELAB_BUILDS ?= $(filter kuf_top kuf_top_d5,$(LINT_BUILDS))
 ELAB_BUILDS := $(if $(ELAB_BUILDS),$(ELAB_BUILDS),$(LINT_BUILDS))
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
@@ -16,7 +17,8 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	@command -v $(GATESYN) >/dev/null || { echo "elab: synthesis tool not found"; exit 1; }
 	$(GATESYN) lint --top $(LINT_TOP_$*) --rules chip --no-latches --blackbox kuf_clock_gate \
-	  -I rtl/include -f rtl/$*.f > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	  -I rtl/include $(subst -G,-G ,$(LINT_PARAMS_$*)) -f rtl/$(or $(LINT_LIST_$*),$*).f \
+	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
 
 # Synthesis at the slow corner against syn/kuf.sdc
