@@ -165,7 +165,7 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
   top_->s_axil_arvalid = 0;
   top_->s_axil_rready = 0;
   top_->eval();
-  new_model(kuf::Config());
+  new_model(kuf::Config::reset_for(build_size()));
 }
 
 Harness::~Harness() {
@@ -578,7 +578,9 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   where << "window of stream " << stream << " basis " << (basis == kuf::Basis::Z ? "Z" : "X")
         << " layers " << layers << " commit " << commit;
 
-  std::vector<uint8_t> parity(static_cast<size_t>(layers) * kuf::kTiles, 0);
+  const int tiles = decoder.geometry().tiles();
+  const int data_cols = decoder.geometry().data_cols();
+  std::vector<uint8_t> parity(static_cast<size_t>(layers) * tiles, 0);
   std::vector<kuf::DataBits> masks(static_cast<size_t>(commit));
   kuf::TileBits writeback;
   bool touched_left = false;
@@ -587,18 +589,18 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   for (const kuf::PeelEdge& edge : decoder.edges()) {
     const int far = decoder.neighbour_id(edge.layer, edge.tile, edge.port);
     if (far < 0) throw Failure("peeled edge on an off port in " + where.str());
-    const int far_layer = far == 0 ? edge.layer : (far - 1) / kuf::kTiles;
-    const int far_tile = far == 0 ? -1 : (far - 1) % kuf::kTiles;
+    const int far_layer = far == 0 ? edge.layer : (far - 1) / tiles;
+    const int far_tile = far == 0 ? -1 : (far - 1) % tiles;
     if (far == 0) boundary_edge = true;
     if (far == 0 && edge.port < kuf::kLinks) {
       const int position = decoder.geometry().data_position(edge.tile, edge.port);
-      if (position % kuf::kDataCols == 0) touched_left = true;
-      if (position % kuf::kDataCols == spec.distance - 1) touched_right = true;
+      if (position % data_cols == 0) touched_left = true;
+      if (position % data_cols == spec.distance - 1) touched_right = true;
     }
     const int lower = std::min(edge.layer, far_layer);
     if (lower >= commit) continue;
-    parity[static_cast<size_t>(edge.layer) * kuf::kTiles + edge.tile] ^= 1;
-    if (far != 0) parity[static_cast<size_t>(far_layer) * kuf::kTiles + far_tile] ^= 1;
+    parity[static_cast<size_t>(edge.layer) * tiles + edge.tile] ^= 1;
+    if (far != 0) parity[static_cast<size_t>(far_layer) * tiles + far_tile] ^= 1;
     if (edge.port < kuf::kLinks) {
       masks[edge.layer].flip(decoder.geometry().data_position(edge.tile, edge.port));
     } else if (std::max(edge.layer, far_layer) == commit && far != 0) {
@@ -606,9 +608,9 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
     }
   }
   for (int l = 0; l < commit; ++l) {
-    for (int t = 0; t < kuf::kTiles; ++t) {
+    for (int t = 0; t < tiles; ++t) {
       const bool event = spec.defects[l][t];
-      if (parity[static_cast<size_t>(l) * kuf::kTiles + t] != static_cast<uint8_t>(event)) {
+      if (parity[static_cast<size_t>(l) * tiles + t] != static_cast<uint8_t>(event)) {
         throw Failure("committed corrections do not match the events at layer " +
                       std::to_string(l) + " tile " + std::to_string(t) + " in " + where.str());
       }
@@ -646,7 +648,7 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   bool straddles = false;
   for (int l = 0; l < layers; ++l) {
     for (int index = 0; index < code.stabilizers; ++index) {
-      const int tile = (index / per_row) * kuf::kSlots + index % per_row;
+      const int tile = (index / per_row) * decoder.geometry().slots() + index % per_row;
       const uint32_t root = decoder.word(l, tile) & kuf::kWordRootMask;
       if (root == 0) continue;
       if (l < commit) below.insert(root);
@@ -659,7 +661,7 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   for (int l = 0; l < layers; ++l) {
     bool every = true;
     for (int index = 0; index < code.stabilizers && every; ++index) {
-      const int tile = (index / per_row) * kuf::kSlots + index % per_row;
+      const int tile = (index / per_row) * decoder.geometry().slots() + index % per_row;
       every = spec.defects[l][tile];
     }
     if (every) {

@@ -19,6 +19,15 @@ class VerilatedContext;
 
 namespace tb {
 
+// Largest distance and window of the block under test, set by its build
+#ifndef KUF_TB_MAX_DISTANCE
+#define KUF_TB_MAX_DISTANCE 17
+#endif
+#ifndef KUF_TB_MAX_WINDOW
+#define KUF_TB_MAX_WINDOW 34
+#endif
+inline kuf::BuildSize build_size() { return kuf::BuildSize{KUF_TB_MAX_DISTANCE, KUF_TB_MAX_WINDOW}; }
+
 // Any mismatch, protocol fault or time-out
 class Failure : public std::runtime_error {
  public:

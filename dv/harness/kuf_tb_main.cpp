@@ -65,7 +65,7 @@ class CaseRunner {
   std::vector<Step> steps_;
   uint64_t seed_ = 1;
   std::unique_ptr<Harness> tb_;
-  kuf::Config active_;
+  kuf::Config active_ = kuf::Config::reset_for(tb::build_size());
   kuf::Config pending_;
   bool has_pending_ = false;
   bool config_dirty_ = false;
@@ -75,6 +75,7 @@ class CaseRunner {
   std::vector<std::string> required_cover_;
   uint64_t drain_limit_ = 3000000;
   uint32_t last_overflow_ = 0;
+  long round_spacing_ = 0;  // +round_spacing=N: run steps without their own spacing
   int current_line_ = 0;
   std::vector<std::string> deferred_;
 };
@@ -107,6 +108,15 @@ CaseRunner::CaseRunner(const std::string& path, int argc, char** argv) : path_(p
       continue;
     }
     steps_.push_back(step);
+  }
+  // A build with fewer round slots than a case's back-to-back rounds needs
+  // the rounds spread out, or it drops them for overflow.
+  const std::string spacing_arg = "+round_spacing=";
+  for (int i = 1; i < argc; ++i) {
+    const std::string word = argv[i];
+    if (word.compare(0, spacing_arg.size(), spacing_arg) == 0) {
+      round_spacing_ = std::stol(word.substr(spacing_arg.size()));
+    }
   }
   tb_ = std::make_unique<Harness>(seed_, argc, argv);
 }
@@ -334,7 +344,7 @@ void CaseRunner::step_run(const Step& step) {
   expect(starts.size() == streams.size(), "starts must name one slot per stream");
   const int rounds = static_cast<int>(number(step, "rounds", 1));
   const bool final = number(step, "final", 1) != 0;
-  const long spacing = number(step, "spacing", 0);
+  const long spacing = number(step, "spacing", round_spacing_);
   const int allfire = static_cast<int>(number(step, "allfire", -1));
   const bool read_id = number(step, "first_cycle_read", 0) != 0;
   int last_slot = 0;
@@ -468,8 +478,8 @@ void CaseRunner::step_irq() {
 void CaseRunner::step_reset(const Step& step) {
   const int cycles = static_cast<int>(number(step, "cycles", 4));
   tb_->reset_block(cycles, true);
-  tb_->new_model(kuf::Config());
-  active_ = kuf::Config();
+  tb_->new_model(kuf::Config::reset_for(tb::build_size()));
+  active_ = kuf::Config::reset_for(tb::build_size());
   has_pending_ = false;
   config_dirty_ = false;
   last_overflow_ = 0;

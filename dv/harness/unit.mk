@@ -3,6 +3,7 @@
 HARNESS_BUILD := $(BUILD)/harness
 HARNESS_BIN   := $(HARNESS_BUILD)/obj/Vkuf_top_tb
 HARNESS_SLICES3_BIN := $(HARNESS_BUILD)/obj_slices3/Vkuf_top_tb
+HARNESS_D5_BIN := $(HARNESS_BUILD)/obj_d5/Vkuf_top_tb
 HARNESS_CASES := dv/tests/cases
 
 # Model library sources without the model's own mains
@@ -34,6 +35,15 @@ $(HARNESS_BUILD)/obj_slices3/.generated: $(HARNESS_RTL_DEPS)
 	$(VERILATOR) $(HARNESS_VFLAGS) -GLINK_SLICES=3 --Mdir $(HARNESS_BUILD)/obj_slices3
 	@touch $@
 
+# The distance-5, W = 10 build, with the model told the same size
+HARNESS_D5_SIZE := MAX_DISTANCE=5 MAX_WINDOW=10
+
+$(HARNESS_BUILD)/obj_d5/.generated: $(HARNESS_RTL_DEPS)
+	@mkdir -p $(HARNESS_BUILD)
+	$(VERILATOR) $(HARNESS_VFLAGS) $(addprefix -G,$(HARNESS_D5_SIZE)) \
+	  -CFLAGS "$(addprefix -DKUF_TB_,$(HARNESS_D5_SIZE))" --Mdir $(HARNESS_BUILD)/obj_d5
+	@touch $@
+
 # The generated makefile does not track the harness headers, so the few
 # harness objects are always compiled again.
 $(HARNESS_BIN): $(HARNESS_BUILD)/obj/.generated $(HARNESS_C_DEPS)
@@ -44,10 +54,14 @@ $(HARNESS_SLICES3_BIN): $(HARNESS_BUILD)/obj_slices3/.generated $(HARNESS_C_DEPS
 	rm -f $(HARNESS_BUILD)/obj_slices3/kuf_*.o
 	$(MAKE) -C $(HARNESS_BUILD)/obj_slices3 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
 
+$(HARNESS_D5_BIN): $(HARNESS_BUILD)/obj_d5/.generated $(HARNESS_C_DEPS)
+	rm -f $(HARNESS_BUILD)/obj_d5/kuf_*.o
+	$(MAKE) -C $(HARNESS_BUILD)/obj_d5 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
+
 HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top-traffic \
                  test-top-reset test-top-config test-top-corners test-top-overflow \
                  test-top-review-writeback test-top-review-config test-top-review-stagger \
-                 test-top-review-frames
+                 test-top-review-frames test-top-d5-dist test-top-d5-limit
 
 .PHONY: harness $(HARNESS_TESTS) test-top-slices3
 harness: $(HARNESS_BIN)
@@ -88,9 +102,28 @@ test-top-review-stagger: $(HARNESS_BIN)
 test-top-review-frames: $(HARNESS_BIN)
 	$(HARNESS_BIN) $(HARNESS_CASES)/review_frames.txt
 
+# The build of distance 5 and W = 10: its own distances, and sets beyond it.
+# Its 16 round slots per stream hold fewer rounds than the cases send back to
+# back, so the rounds come once per default round period (575 cycles).
+HARNESS_D5_SPACING := +round_spacing=575
+
+test-top-d5-dist: $(HARNESS_D5_BIN)
+	$(HARNESS_D5_BIN) $(HARNESS_D5_SPACING) $(addprefix $(HARNESS_CASES)/,dist_03.txt dist_05.txt)
+
+test-top-d5-limit: $(HARNESS_D5_BIN)
+	$(HARNESS_D5_BIN) $(HARNESS_D5_SPACING) $(HARNESS_CASES)/build_limit.txt
+
 # Same seeds with three retiming slices per link, a second model build, so
 # it stays outside CI
 test-top-slices3: $(HARNESS_SLICES3_BIN)
 	$(HARNESS_SLICES3_BIN) $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt))
 
 TEST_TARGETS += $(HARNESS_TESTS)
+
+# Lint of the distance-5, W = 10 build. Verilator sizes the parameters given on
+# its command line, so the tile's compares with them need a waiver here only.
+LINT_BUILDS += kuf_top_d5
+LINT_TOP_kuf_top_d5 := kuf_top
+LINT_LIST_kuf_top_d5 := kuf_top
+LINT_PARAMS_kuf_top_d5 := $(addprefix -G,$(HARNESS_D5_SIZE))
+LINT_WAIVERS_kuf_top_d5 := dv/harness/lint_d5.vlt
