@@ -194,6 +194,17 @@ BAD_CONFIG when DIST is even or outside 3..17, WIN is odd or outside 2..34,
 BASIS is 3, or STREAMS is above 0 with DIST above 9. A refused write changes
 nothing.
 
+The block can also be built for a smaller largest distance and window (the
+``MAX_DISTANCE`` and ``MAX_WINDOW`` parameters of ``kuf_top``). Such a build
+also refuses with BAD_CONFIG a DIST above its ``MAX_DISTANCE`` or a WIN above
+its ``MAX_WINDOW``, and its CONFIG and ACTIVE reset to DIST ``MAX_DISTANCE``
+and WIN ``MAX_WINDOW``. For example, the build of distance 5 and W = 10
+refuses distance 7 and W = 12 and resets to 0x00020A05. The 17 and 34 above
+are the full-size values. A smaller build also buffers fewer rounds per
+stream (16 at distance 5 and W = 10, see "Build sizes" in the unit interfaces
+document), so it drops rounds for overflow sooner. No register shows the
+build size, so software must know the build it runs on.
+
 A valid set whose DIST, ERASURE or STREAMS differs from ACTIVE becomes the
 pending set (STATUS.PENDING) and waits whole, every field included, for the
 format switch. That happens at the first packet after every stream's last

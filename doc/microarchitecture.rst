@@ -11,15 +11,74 @@ All units share one clock ``clk`` and one synchronous active-low reset
 A "pulse" is high for exactly one cycle. Vectors of per-tile or per-port
 signals are packed with element ``i`` at bits ``[i*W +: W]``.
 
+Build sizes
+-----------
+
+``kuf_top`` is built for a largest distance and a largest window, its
+parameters ``MAX_DISTANCE`` (17) and ``MAX_WINDOW`` (34). Every size below
+follows from these two in ``rtl/include/kuf_sizes.vh``, and ``kuf_top`` hands
+the units either the two parameters or the sizes derived from them, so no
+unit takes a size from the shared header. A smaller build refuses any set
+beyond its own size with BAD_CONFIG and otherwise decodes exactly like the
+full-size block. The widths of ``kuf_top``'s ports are the same in every
+build.
+
+.. csv-table::
+   :header: Size, Rule, Full size, "MAX_DISTANCE 5, MAX_WINDOW 10"
+
+   ROWS, MAX_DISTANCE + 1, 18, 6
+   SLOTS, (MAX_DISTANCE - 1) / 2, 8, 2
+   TILES, ROWS x SLOTS, 144, 12
+   LAYERS, MAX_WINDOW, 34, 10
+   data bits, MAX_DISTANCE x MAX_DISTANCE, 289, 25
+   tree depth, "ceil(log4(TILES)), at least 1", 4, 2
+   ACC_LATENCY, 2 x tree depth + tile pipeline (2), 10, 6
+   round slots per stream, "smallest power of two holding MAX_WINDOW + 6 rounds", 64, 16
+   buffer rows, 4 x round slots, 256, 64
+   BFS list, TILES x LAYERS + 1 entries, "4,897", 121
+   largest distance (CONFIG), MAX_DISTANCE, 17, 5
+   largest window (CONFIG), MAX_WINDOW, 34, 10
+
+More than one stream is allowed at distance 9 and below in every build. The
+buffer row stays 256 bits wide, so the small-code row layout below is the
+same in every build, and the large-code layout is used only when
+MAX_DISTANCE is above 9. The tile, layer and ID fields keep their full-size
+widths (``TILE_W``, ``LAYER_W``, ``ID_W``), and only the values change.
+
+.. csv-table::
+   :header: Unit, Parameters from kuf_top
+
+   kuf_tile_array, "ROWS, SLOTS, LAYERS, LINK_SLICES"
+   kuf_window_manager, "MAX_DISTANCE, MAX_WINDOW, CMD_DEPTH, PIPE_DEPTH, CPL_DEPTH (the tree depth and the tile pipeline)"
+   kuf_peel, "MAX_DISTANCE, MAX_WINDOW, ACC_LATENCY, MIN_DEPTH"
+   kuf_ingest_path, "MAX_DISTANCE, MAX_WINDOW (and through it kuf_ingest and kuf_syndrome_buffer)"
+   kuf_csr, "MAX_DISTANCE, MAX_WINDOW (the CONFIG limits and reset values)"
+   kuf_commit, "MAX_DISTANCE, MAX_WINDOW"
+   kuf_output, MAX_DISTANCE
+
+The build of distance 5 and W = 10 is the one for the whole-block layout.
+``make lint`` and ``make elab`` cover it as ``kuf_top_d5``, and the
+top-level harness runs it with ``make test-top-d5-dist`` (the distance-3 and
+distance-5 cases) and ``make test-top-d5-limit`` (sets beyond the build).
+Its 16 round slots per stream hold fewer rounds than those cases send back to
+back, so there the harness sends one round every 575 cycles, the reset round
+period (``+round_spacing=575``).
+The reference model takes the same two sizes (``kuf::BuildSize``), and
+``make test-model`` checks that three builds give the same records for
+distances 3 and 5.
+
+The rest of this page gives the full-size numbers.
+
 Conventions fixed here
 ----------------------
 
-Tile ``t`` sits at row ``r = t / 8`` and slot ``m = t % 8``, so ``t = 8r + m``.
+Tile ``t`` sits at row ``r = t / SLOTS`` and slot ``m = t % SLOTS``, so
+``t = 8r + m`` at full size.
 Its plaquette is ``(i, j) = (r, 2m + 1 + (r even ? 1 : 0))``. Port 0 (NW) is
 data qubit ``(i-1, j-1)``, port 1 (NE) is ``(i-1, j)``, port 2 (SW) is
 ``(i, j-1)`` and port 3 (SE) is ``(i, j)``, all in array data coordinates
-(row, column), with array data position ``a * 17 + b`` for data qubit
-``(a, b)``. Port ``p`` of one tile meets port ``3 - p`` of its neighbour.
+(row, column), with array data position ``a * MAX_DISTANCE + b`` for data
+qubit ``(a, b)``. Port ``p`` of one tile meets port ``3 - p`` of its neighbour.
 Port 4 is the up (newer layer) time edge and port 5 the down time edge.
 
 A spatial port is a neighbour port when its data qubit lies in the code
@@ -30,7 +89,8 @@ mode, boundary on the newest loaded layer of a non-final window, off on the
 newest layer of a final window and a neighbour port below that. The down port
 is off on layer 0 and in code-capacity mode, and a neighbour port otherwise.
 
-Vertex ID is ``1 + 144 * layer + t``, and ID 0 is the boundary. Edges of one
+Vertex ID is ``1 + TILES * layer + t`` (``1 + 144 * layer + t`` at full
+size), and ID 0 is the boundary. Edges of one
 vertex are examined in increasing neighbour ID, which gives the fixed order:
 boundary ports (in port index order, the up port last among them), then down,
 then the neighbour ports 0, 1, 2, 3, then up.
@@ -105,8 +165,9 @@ Tile array
    cpl_odd, out, 1, completion tree root: an odd root exists
 
 Exported localparams: ``CMD_DEPTH``, ``PIPE_DEPTH``, ``CPL_DEPTH``,
-``ACC_LATENCY``, ``MIN_DEPTH``. Their full-size values are mirrored in the
-header as ``KUF_*_DEPTH`` and the window manager takes them as parameters.
+``ACC_LATENCY``, ``MIN_DEPTH``. ``kuf_top`` derives the same depths from the
+build size (see "Build sizes") and passes them to the window manager and the
+peeling engine.
 
 Every tree of the array has fan-out or fan-in four and a register at every
 level, so each one is ``LEVELS = ceil(log4(TILES))`` registers deep: four for
@@ -555,9 +616,9 @@ the list RAM with its defect, and its credit is freed.
 .. csv-table::
    :header: Parameter, Default, Meaning
 
-   "ROWS, SLOTS, LAYERS", "18, 8, 34", array shape; the list holds ``LAYERS * ROWS * SLOTS + 1`` entries
-   ACC_LATENCY, CMD + TILE_PIPE + ACC depths, cycles from ``acc_valid`` to ``resp_valid``; must be exact and must include any register the window manager adds
-   MIN_DEPTH, ``KUF_MIN_DEPTH``, min tree depth
+   "MAX_DISTANCE, MAX_WINDOW", "17, 34", build size; the list holds ``TILES * LAYERS + 1`` entries
+   ACC_LATENCY, 10, cycles from ``acc_valid`` to ``resp_valid``; must be exact and must include any register the window manager adds
+   MIN_DEPTH, 4, min tree depth
    CREDITS, 4, reads in flight (a power of two)
 
 The engine relies on two timing rules of the array. A mark issued in cycle
@@ -578,7 +639,8 @@ A list entry is 31 bits wide at full size.
    parent, 13, list index of the parent
    defect, 1, defect bit, toggled by the reverse pass
 
-The reverse pass takes one cycle per entry and two more for an entry with a
+The reverse pass sits in its own module (``kuf_peel_reverse``), which also
+holds the edge output register. It takes one cycle per entry and two more for an entry with a
 defect and a parent other than entry 0 (the parent is written back with its
 defect toggled, then the next entry is read). Entry 0 is never written by
 the reverse pass, because the root's defect is not used.
