@@ -32,7 +32,7 @@ Ports
    s_axil_awvalid, in, 1,
    s_axil_awready, out, 1,
    s_axil_wdata, in, 32, write data
-   s_axil_wstrb, in, 4, "ignored, every write sets the whole register"
+   s_axil_wstrb, in, 4, "byte strobes, a write changes only its strobed bytes"
    s_axil_wvalid, in, 1,
    s_axil_wready, out, 1,
    s_axil_bresp, out, 2, always OKAY
@@ -135,6 +135,14 @@ Registers
 Registers are 32 bits wide at word addresses. Reads of unmapped addresses
 return 0, writes to them and to read-only registers are ignored, and every
 response is OKAY.
+
+Every writable register honours the byte strobes. A write changes only the
+strobed bytes and keeps the others at their read value, so a byte write of
+``0xab`` with ``s_axil_wstrb = 4'b0010`` to a ROUND_PERIOD of ``0x1234``
+leaves ``0xab34``. A write-one-to-clear bit is cleared only when its byte is
+strobed, and CTRL.CLR_COUNTERS acts only when byte 0 is strobed. A CONFIG
+write is checked and accepted as the merged word, that is CONFIG with the
+strobed bytes replaced.
 
 .. csv-table::
    :header: Address, Name, Access, Reset, Content

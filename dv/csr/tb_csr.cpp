@@ -92,7 +92,7 @@ class Bench {
 
   // Master state
   struct Write {
-    uint32_t addr, data;
+    uint32_t addr, data, strobes;
   };
   std::deque<Write> write_queue_;
   std::deque<uint32_t> read_queue_;
@@ -100,7 +100,8 @@ class Bench {
   Write aw_{}, w_{};
   uint32_t ar_addr_ = 0;
   int aw_delay_ = 0, w_delay_ = 0;
-  std::deque<uint32_t> aw_taken_, w_taken_;
+  std::deque<uint32_t> aw_taken_;
+  std::deque<Write> w_taken_;
   std::deque<uint32_t> expected_reads_;
   std::deque<uint32_t> read_addrs_;
   bool bready_ = true, rready_ = true;
@@ -127,10 +128,12 @@ class Bench {
   uint32_t expected_read(uint32_t addr) const;
   void drive();
   void step();
-  void apply(bool write, uint32_t addr, uint32_t data);
+  void apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes);
   void reset(int cycles, bool check_first);
   void idle_until_quiet();
-  void write(uint32_t addr, uint32_t data) { write_queue_.push_back({addr, data}); }
+  void write(uint32_t addr, uint32_t data, uint32_t strobes = 0xf) {
+    write_queue_.push_back({addr, data, strobes});
+  }
   void read(uint32_t addr) { read_queue_.push_back(addr); }
   uint32_t random_config();
   void check_outputs();
@@ -163,8 +166,17 @@ uint32_t Bench::expected_read(uint32_t addr) const {
   }
 }
 
+// The strobed bytes of data over the current value
+uint32_t merge_bytes(uint32_t current, uint32_t data, uint32_t strobes) {
+  uint32_t bits = 0;
+  for (int byte = 0; byte < 4; ++byte) {
+    if (strobes >> byte & 1) bits |= 0xffu << (8 * byte);
+  }
+  return (current & ~bits) | (data & bits);
+}
+
 // Model update for one clock edge
-void Bench::apply(bool write, uint32_t addr, uint32_t data) {
+void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
   uint32_t clear = 0;
   bool bad = false;
   bool clear_counters = false;
@@ -177,7 +189,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data) {
   if (write) {
     switch (addr) {
       case kConfig: {
-        uint32_t set = data & kConfigFields;
+        uint32_t set = merge_bytes(m_.config, data, strobes) & kConfigFields;
         if (!config_valid(set)) {
           bad = true;
           refused_++;
@@ -197,15 +209,17 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data) {
         }
         break;
       }
-      case kStatus: clear = data & 7; break;
-      case kIrqMask: m_.mask = data & 7; break;
-      case kCtrl: clear_counters = data & 1; break;
-      case kRoundPeriod: m_.period = data & 0xffff; break;
-      case kFrameSel:
-        m_.sel_word = data & 15;
-        m_.sel_pauli = (data >> 8) & 1;
-        m_.sel_stream = (data >> 12) & 3;
+      case kStatus: clear = merge_bytes(0, data, strobes) & 7; break;
+      case kIrqMask: m_.mask = merge_bytes(m_.mask, data, strobes) & 7; break;
+      case kCtrl: clear_counters = merge_bytes(0, data, strobes) & 1; break;
+      case kRoundPeriod: m_.period = merge_bytes(m_.period, data, strobes) & 0xffff; break;
+      case kFrameSel: {
+        uint32_t select = merge_bytes(expected_read(kFrameSel), data, strobes);
+        m_.sel_word = select & 15;
+        m_.sel_pauli = (select >> 8) & 1;
+        m_.sel_stream = (select >> 12) & 3;
         break;
+      }
       default: break;
     }
   }
@@ -281,7 +295,7 @@ void Bench::drive() {
   top_->s_axil_awaddr = aw_valid_ ? aw_.addr : rng_() & 0xfff;
   top_->s_axil_wvalid = w_valid_;
   top_->s_axil_wdata = w_valid_ ? w_.data : rng_();
-  top_->s_axil_wstrb = pick(16);
+  top_->s_axil_wstrb = w_valid_ ? w_.strobes : pick(16);
   bready_ = uniform() < p_ready_;
   top_->s_axil_bready = bready_;
 
@@ -383,7 +397,7 @@ void Bench::step() {
     aw_valid_ = false;
   }
   if (w_valid_ && top_->s_axil_wready) {
-    w_taken_.push_back(w_.data);
+    w_taken_.push_back(w_);
     w_valid_ = false;
   }
   if (top_->s_axil_bvalid && bready_) writes_done_++;
@@ -412,12 +426,13 @@ void Bench::step() {
 
   // The write took effect at this edge when the response appears now.
   bool executed = !b_before && top_->s_axil_bvalid;
-  uint32_t addr = 0, data = 0;
+  uint32_t addr = 0, data = 0, strobes = 0;
   if (executed) {
     CHECK(!aw_taken_.empty() && !w_taken_.empty(), "response without an accepted write");
     if (!aw_taken_.empty() && !w_taken_.empty()) {
       addr = aw_taken_.front();
-      data = w_taken_.front();
+      data = w_taken_.front().data;
+      strobes = w_taken_.front().strobes;
       aw_taken_.pop_front();
       w_taken_.pop_front();
     }
@@ -425,7 +440,7 @@ void Bench::step() {
   } else if (!aw_taken_.empty() && !w_taken_.empty() && !b_before) {
     CHECK(++pair_wait_ < 3, "accepted write not applied");
   }
-  apply(executed, addr, data);
+  apply(executed, addr, data, strobes);
 
   // Frame port stand-in: data one cycle after the selection
   frame_data_ = frame_word(sel_stream, sel_pauli, sel_word);
@@ -528,6 +543,47 @@ int Bench::run() {
   for (uint32_t addr : {kConfig, kActive, kStatus}) read(addr);
   idle_until_quiet();
 
+  // Byte and half-word writes change only their strobed bytes
+  write(kRoundPeriod, 0x00001234);
+  write(kRoundPeriod, 0xffffab99, 0x2);
+  write(kFrameSel, 0x00002105);
+  write(kFrameSel, 0x0000000a, 0x1);
+  write(kIrqMask, 0x00000007);
+  write(kIrqMask, 0x00000000, 0xe);
+  write(kConfig, 0x00020211);
+  write(kConfig, 0x00000c00, 0x2);
+  for (uint32_t addr : {kRoundPeriod, kFrameSel, kIrqMask, kConfig}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.period == 0xab34, "model period 0x%x after a byte write", m_.period);
+  CHECK(m_.sel_word == 10 && m_.sel_pauli == 1 && m_.sel_stream == 2,
+        "model frame selection after a byte write");
+  CHECK(m_.mask == 7, "model interrupt mask 0x%x after a write without byte 0", m_.mask);
+  CHECK(m_.config == 0x00020c11, "model CONFIG 0x%08x after a byte write", m_.config);
+
+  // Write-one-to-clear and the counter clear act on strobed bytes only
+  p_event_ = 0.0;
+  write(kConfig, 0x00022210);
+  write(kStatus, 0x00000007, 0xe);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.sticky == 4, "model sticky flags 0x%x after a clear without byte 0", m_.sticky);
+  write(kStatus, 0x00000007, 0x1);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.sticky == 0, "model sticky flags 0x%x after the clears", m_.sticky);
+  p_event_ = 0.1;
+  for (int i = 0; i < 40; ++i) step();
+  p_event_ = 0.0;
+  uint32_t windows = m_.windows;
+  write(kCtrl, 0xffffffff, 0xe);
+  read(kWindows);
+  idle_until_quiet();
+  CHECK(windows > 0 && m_.windows == windows, "counters cleared by a CTRL write without byte 0");
+  write(kCtrl, 0x00000001, 0x1);
+  read(kWindows);
+  idle_until_quiet();
+  CHECK(m_.windows == 0, "counters kept by a CTRL byte-0 write");
+
   // Random traffic with events and format switches
   p_event_ = 0.1;
   p_switch_ = 0.05;
@@ -542,7 +598,7 @@ int Bench::run() {
         if (addr == kCtrl) data = uniform() < 0.1 ? 1 : 0;
         if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 7 : 0xffffffff);
         if (addr == kRoundPeriod && uniform() < 0.2) data = 0;
-        write(addr, data);
+        write(addr, data, uniform() < 0.3 ? pick(16) : 0xf);
       } else {
         read(all_registers[pick(24)]);
       }

@@ -6,30 +6,32 @@ module kuf_csr_checker (
     input logic clk,
     input logic rst_n,
 
-    input logic [`KUF_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input logic                        s_axil_awvalid,
-    input logic                        s_axil_awready,
-    input logic [`KUF_AXIL_DATA_W-1:0] s_axil_wdata,
-    input logic                        s_axil_wvalid,
-    input logic                        s_axil_wready,
-    input logic                        s_axil_bvalid,
-    input logic                        s_axil_bready,
-    input logic [`KUF_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input logic                        s_axil_arvalid,
-    input logic                        s_axil_arready,
-    input logic [`KUF_AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic                        s_axil_rvalid,
-    input logic                        s_axil_rready,
-    input logic                        irq,
-    input logic                        fmt_switch,
-    input logic                        pend_valid,
-    input logic                        epoch_free,
-    input logic [    `KUF_EPOCH_W-1:0] fmt_epoch,
+    input logic [  `KUF_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                          s_axil_awvalid,
+    input logic                          s_axil_awready,
+    input logic [  `KUF_AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic [`KUF_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input logic                          s_axil_wvalid,
+    input logic                          s_axil_wready,
+    input logic                          s_axil_bvalid,
+    input logic                          s_axil_bready,
+    input logic [  `KUF_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic                          s_axil_arvalid,
+    input logic                          s_axil_arready,
+    input logic [  `KUF_AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic                          s_axil_rvalid,
+    input logic                          s_axil_rready,
+    input logic                          irq,
+    input logic                          fmt_switch,
+    input logic                          pend_valid,
+    input logic                          epoch_free,
+    input logic [      `KUF_EPOCH_W-1:0] fmt_epoch,
 
-    input logic                        write_now,
-    input logic                        bvalid_reg,
-    input logic [`KUF_ST_STICKY_W-1:0] sticky_reg,
-    input logic [`KUF_ST_STICKY_W-1:0] irq_mask_reg
+    input logic                          write_now,
+    input logic                          bvalid_reg,
+    input logic [`KUF_AXIL_DATA_W/8-1:0] w_strb_reg,
+    input logic [  `KUF_ST_STICKY_W-1:0] sticky_reg,
+    input logic [  `KUF_ST_STICKY_W-1:0] irq_mask_reg
 );
 
   // Requests hold until taken (the master's duty)
@@ -43,6 +45,8 @@ module kuf_csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
   ));
 
   a_ar_hold :
@@ -68,6 +72,17 @@ module kuf_csr_checker (
 
   a_response_follows :
   assert property (@(posedge clk) disable iff (!rst_n) write_now |=> s_axil_bvalid);
+
+  // Unstrobed bytes are never written or cleared
+  a_strobe_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) write_now && !w_strb_reg[0] |=> $stable(
+      irq_mask_reg
+  ));
+
+  a_strobe_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) write_now && !w_strb_reg[0] |=> ($past(
+      sticky_reg
+  ) & ~sticky_reg) == '0);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
@@ -100,6 +115,7 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),
     .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
     .s_axil_wvalid (s_axil_wvalid),
     .s_axil_wready (s_axil_wready),
     .s_axil_bvalid (s_axil_bvalid),
@@ -117,6 +133,7 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .fmt_epoch     (fmt_epoch),
     .write_now     (write_now),
     .bvalid_reg    (bvalid_reg),
+    .w_strb_reg    (w_strb_reg),
     .sticky_reg    (sticky_reg),
     .irq_mask_reg  (irq_mask_reg)
 );

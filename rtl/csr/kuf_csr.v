@@ -16,10 +16,7 @@ module kuf_csr (
     input  wire                          s_axil_awvalid,
     output wire                          s_axil_awready,
     input  wire [  `KUF_AXIL_DATA_W-1:0] s_axil_wdata,
-    // Byte strobes are ignored because every write sets the whole register.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KUF_AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                          s_axil_wvalid,
     output wire                          s_axil_wready,
     output wire [                   1:0] s_axil_bresp,
@@ -102,12 +99,13 @@ module kuf_csr (
       ({{(DATA_W - 2) {1'b0}}, `KUF_BASIS_BOTH} << `KUF_CFG_BASIS_LSB);
 
   // Write channel
-  reg               aw_full_reg;
-  reg  [ADDR_W-1:0] aw_addr_reg;
-  reg               w_full_reg;
-  reg  [DATA_W-1:0] w_data_reg;
-  reg               bvalid_reg;
-  wire              write_now;
+  reg                 aw_full_reg;
+  reg  [  ADDR_W-1:0] aw_addr_reg;
+  reg                 w_full_reg;
+  reg  [  DATA_W-1:0] w_data_reg;
+  reg  [DATA_W/8-1:0] w_strb_reg;
+  reg                 bvalid_reg;
+  wire                write_now;
 
   assign s_axil_awready = rst_n && !aw_full_reg;
   assign s_axil_wready = rst_n && !w_full_reg;
@@ -121,6 +119,7 @@ module kuf_csr (
       aw_addr_reg <= {ADDR_W{1'b0}};
       w_full_reg  <= 1'b0;
       w_data_reg  <= {DATA_W{1'b0}};
+      w_strb_reg  <= {(DATA_W / 8) {1'b0}};
       bvalid_reg  <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
@@ -132,6 +131,7 @@ module kuf_csr (
       if (s_axil_wvalid && s_axil_wready) begin
         w_full_reg <= 1'b1;
         w_data_reg <= s_axil_wdata;
+        w_strb_reg <= s_axil_wstrb;
       end else if (write_now) begin
         w_full_reg <= 1'b0;
       end
@@ -143,7 +143,19 @@ module kuf_csr (
     end
   end
 
-  // Register write strobes
+  // Byte strobes as a bit mask. A write keeps the unstrobed bytes of the
+  // register's read value, and a write-one-to-clear hits strobed bytes only.
+  wire [DATA_W-1:0] strobe_bits;
+
+  genvar strobe;
+  generate
+    for (strobe = 0; strobe < DATA_W / 8; strobe = strobe + 1) begin : g_strobe
+      assign strobe_bits[strobe*8+:8] = {8{w_strb_reg[strobe]}};
+    end
+  endgenerate
+  wire [DATA_W-1:0] write_bits = w_data_reg & strobe_bits;
+
+  // Register write selects
   wire write_ctrl;
   wire write_status;
   wire write_irq_mask;
@@ -158,7 +170,8 @@ module kuf_csr (
   assign write_config = write_now && (aw_addr_reg == `KUF_REG_CONFIG);
   assign write_period = write_now && (aw_addr_reg == `KUF_REG_ROUND_PERIOD);
   assign write_frame_sel = write_now && (aw_addr_reg == `KUF_REG_FRAME_SEL);
-  assign clear_counters = write_ctrl && w_data_reg[`KUF_CTRL_CLR_COUNTERS];
+  assign clear_counters = write_ctrl && w_data_reg[`KUF_CTRL_CLR_COUNTERS] &&
+      strobe_bits[`KUF_CTRL_CLR_COUNTERS];
 
   // Configuration and epochs
   reg  [            DATA_W-1:0] config_reg;
@@ -183,7 +196,7 @@ module kuf_csr (
   assign epoch_after = fmt_switch ? epoch_following : epoch_reg;
   assign newest_set = epoch_table_reg[epoch_reg*DATA_W+:DATA_W];
 
-  assign written_set = w_data_reg & CFG_FIELDS;
+  assign written_set = ((config_reg & ~strobe_bits) | write_bits) & CFG_FIELDS;
 
   // A write in the cycle of the switch is checked against the epoch it opens.
   assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
@@ -260,13 +273,15 @@ module kuf_csr (
   assign epoch_logical = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LOGICAL];
 
   // Sticky flags and interrupt
-  reg  [STICKY_W-1:0] sticky_reg;
-  reg  [STICKY_W-1:0] irq_mask_reg;
+  reg [STICKY_W-1:0] sticky_reg;
+  reg [STICKY_W-1:0] irq_mask_reg;
   wire [STICKY_W-1:0] sticky_events;
   wire [STICKY_W-1:0] sticky_clear;
+  wire [STICKY_W-1:0] irq_mask_merged = (irq_mask_reg & ~strobe_bits[STICKY_W-1:0]) |
+      write_bits[STICKY_W-1:0];
 
   assign sticky_events = {config_refused, drop_framing, drop_overflow};
-  assign sticky_clear  = write_status ? w_data_reg[STICKY_W-1:0] : {STICKY_W{1'b0}};
+  assign sticky_clear  = write_status ? write_bits[STICKY_W-1:0] : {STICKY_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,7 +290,7 @@ module kuf_csr (
     end else begin
       sticky_reg <= (sticky_reg & ~sticky_clear) | sticky_events;
       if (write_irq_mask) begin
-        irq_mask_reg <= w_data_reg[STICKY_W-1:0];
+        irq_mask_reg <= irq_mask_merged;
       end
     end
   end
@@ -283,10 +298,21 @@ module kuf_csr (
   assign irq = rst_n && |(sticky_reg & irq_mask_reg);
 
   // Round period and frame selection
-  reg [     PERIOD_W-1:0] period_reg;
-  reg [   SEL_WORD_W-1:0] frame_word_reg;
-  reg                     frame_pauli_reg;
+  reg [PERIOD_W-1:0] period_reg;
+  reg [SEL_WORD_W-1:0] frame_word_reg;
+  reg frame_pauli_reg;
   reg [`KUF_STREAM_W-1:0] frame_stream_reg;
+
+  wire [PERIOD_W-1:0] period_merged = (period_reg & ~strobe_bits[PERIOD_W-1:0]) |
+      write_bits[PERIOD_W-1:0];
+  wire [SEL_WORD_W-1:0] frame_word_merged =
+      (frame_word_reg & ~strobe_bits[`KUF_FSEL_WORD_MSB:`KUF_FSEL_WORD_LSB]) |
+      write_bits[`KUF_FSEL_WORD_MSB:`KUF_FSEL_WORD_LSB];
+  wire frame_pauli_merged = strobe_bits[`KUF_FSEL_PAULI] ? w_data_reg[`KUF_FSEL_PAULI] :
+      frame_pauli_reg;
+  wire [`KUF_STREAM_W-1:0] frame_stream_merged =
+      (frame_stream_reg & ~strobe_bits[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB]) |
+      write_bits[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,12 +322,12 @@ module kuf_csr (
       frame_stream_reg <= {`KUF_STREAM_W{1'b0}};
     end else begin
       if (write_period) begin
-        period_reg <= w_data_reg[PERIOD_W-1:0];
+        period_reg <= period_merged;
       end
       if (write_frame_sel) begin
-        frame_word_reg   <= w_data_reg[`KUF_FSEL_WORD_MSB:`KUF_FSEL_WORD_LSB];
-        frame_pauli_reg  <= w_data_reg[`KUF_FSEL_PAULI];
-        frame_stream_reg <= w_data_reg[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB];
+        frame_word_reg   <= frame_word_merged;
+        frame_pauli_reg  <= frame_pauli_merged;
+        frame_stream_reg <= frame_stream_merged;
       end
     end
   end
