@@ -685,6 +685,39 @@ void directed() {
   }
 }
 
+// Parity cleared on a busy root during ODD (distance 3, one layer). The
+// window manager never toggles outside MERGE, but the tile's access port takes
+// a toggle in any phase, and this is the only way to scan a busy word with
+// clear parity in ODD. Tile 2 holds the defect and an erased edge to tile 4,
+// so MERGE gives one odd cluster with root 3 on tile 2. The toggle in the
+// first cycle after the ODD command lands before the scan reads the word, and
+// the scan must then send nothing, so tile 4 keeps its parity clear.
+void directed_odd_toggle() {
+  if (kSlots != 2 || kRows < 4) return;
+  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
+  int before = failures;
+  Bench bench(111);
+  bench.configure(3, 1, 1, true, false);
+  std::vector<int> defects = blank(1), erasures = blank(1);
+  defects[2] = 1;
+  erasures[2] = 1 << 3;
+  erasures[4] = 1 << 0;
+  bench.load(defects, erasures);
+  bench.run_phase(kMerge);
+  expect_word(bench, 0, 2, 3, 0x08, 1, 1, 0, "odd toggle, merge");
+  expect_word(bench, 0, 4, 3, 0x01, 0, 0, 0, "odd toggle, merge");
+
+  bench.run_phase(kOdd, 3, 0);
+  expect_word(bench, 0, 2, 3, 0x08, 1, 0, 0, "odd toggle");
+  expect_word(bench, 0, 4, 3, 0x01, 0, 0, 0, "odd toggle");
+  for (int t = 0; t < kTiles; ++t) {
+    Bench::Response r = bench.access(kRead, 0, t);
+    CHECK(r.valid && !(r.word >> 22 & 1) && !(r.word >> 20 & 1),
+          "odd toggle: tile %d word %06x still busy or odd", t, r.word);
+  }
+  std::printf("directed odd toggle: %s\n", failures != before ? "FAIL" : "ok");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -699,6 +732,7 @@ int main(int argc, char** argv) {
   std::printf("tile grid %dx%d, %d layers, %d link slices\n", kRows, kSlots, kLayers, TB_SLICES);
 
   if (!speed) directed();
+  if (!speed) directed_odd_toggle();
 
   uint64_t cycles = 0;
   for (int seed = first_seed; seed < first_seed + seeds && failures == 0; ++seed) {
