@@ -26,6 +26,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) tile-area
+	$(MAKE) mutants
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 

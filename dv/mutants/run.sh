@@ -2,19 +2,27 @@
 # Run the deliberate test bugs of the mutant table, each on its own copy of the tree
 #
 # Usage: dv/mutants/run.sh [ID ...]
-# Environment: MUTANT_WORK (work folder), MUTANT_PARALLEL (rows at once, at
-# most 4), MUTANT_TIMEOUT (wall-clock seconds per test run).
+# Environment: JOBS (cores to use), MUTANT_PARALLEL (rows at once, JOBS / 2
+# unless given), MUTANT_TIMEOUT (wall-clock seconds per test run),
+# MUTANT_CXXFLAGS (C++ flags of every build in the run), MUTANT_WORK,
+# MUTANT_TABLE (another table, to try the runner itself).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
-table=$root/dv/mutants/table.tsv
+table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 waivers=$root/dv/mutants/waivers.tsv
+proofs=$root/dv/mutants/proofs
 work=${MUTANT_WORK:-$root/build/mutants}
-parallel=${MUTANT_PARALLEL:-4}
+jobs_total=${JOBS:-$(nproc)}
+parallel=${MUTANT_PARALLEL:-$((jobs_total / 2))}
+[ "$parallel" -ge 1 ] || parallel=1
 limit=${MUTANT_TIMEOUT:-600}
-[ "$parallel" -le 4 ] || parallel=4
+cxxflags=${MUTANT_CXXFLAGS:--O1 -std=c++17}
 
-# One row: copy, apply, build, test
+# Tests in order of build cost, dearest first, so the long rows start early
+order="test-tile test-wm test-peel test-commit test-ingest test-csr"
+
+# One row: copy, apply, build, test, and the proof of a survivor that has one
 run_row() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local copy=$work/$id at current count indent status
@@ -22,20 +30,29 @@ run_row() {
   mkdir -p "$copy"
   cp -a "$work/base/." "$copy/"
 
-  # The row's line, or the one line still holding its old text
-  at=$line
-  current=""
-  [ "$file" = - ] || current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-  if [ "$file" != - ] && [ "$current" != "$old" ]; then
-    count=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -cxF -- "$old")
-    if [ "$count" != 1 ]; then
+  # The row's line, or the one line that still holds its old text
+  if [ "$file" != - ]; then
+    if [ ! -f "$copy/$file" ]; then
       echo "line-gone" > "$copy/result"
+      echo "$file is gone" > "$copy/reason"
       return
     fi
-    at=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1)
-  fi
+    at=$line
+    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+    if [ "$current" != "$old" ]; then
+      count=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -cxF -- "$old")
+      if [ "$count" = 0 ]; then
+        echo "line-gone" > "$copy/result"
+        echo "old text no longer in $file" > "$copy/reason"
+        return
+      elif [ "$count" != 1 ]; then
+        echo "line-ambiguous" > "$copy/result"
+        echo "old text on $count lines of $file, none of them line $line" > "$copy/reason"
+        return
+      fi
+      at=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1)
+    fi
 
-  if [ "$file" != - ]; then
     indent=$(sed -n "${at}p" "$copy/$file" | sed 's/[^[:space:]].*//')
     python3 - "$copy/$file" "$at" "$indent$new" <<'PY'
 import sys
@@ -50,22 +67,34 @@ PY
     fi
   fi
 
-  # Build first, so a compile failure never counts as a kill
-  if ! make -C "$copy" -s "mutant-build-$test" > "$copy/build.log" 2>&1; then
+  # Build once, first, so a compile failure never counts as a kill; the test
+  # target then finds its binaries up to date
+  if ! make -C "$copy" -s "mutant-build-$test" CXXFLAGS_DV="$cxxflags" > "$copy/build.log" 2>&1; then
     echo "build-error" > "$copy/result"
     return
   fi
 
-  timeout "$limit" make -C "$copy" -s "$test" > "$copy/test.log" 2>&1
+  timeout "$limit" make -C "$copy" -s "$test" CXXFLAGS_DV="$cxxflags" > "$copy/test.log" 2>&1
   status=$?
+  rm -rf "$copy/build"
   if [ "$status" = 124 ]; then
     echo "timeout" > "$copy/result"
+    return
   elif [ "$status" != 0 ]; then
     echo "killed" > "$copy/result"
-  else
-    echo "survived" > "$copy/result"
+    return
   fi
-  rm -rf "$copy/build"
+
+  # A survivor with a proof: every task must give its expected status
+  if [ "$file" != - ] && [ -f "$proofs/$id.sby" ]; then
+    if (cd "$proofs" && timeout "$limit" sby -f -d "$copy/proof" "$id.sby") > "$copy/proof.log" 2>&1; then
+      echo "proved" > "$copy/result"
+    else
+      echo "proof-failed" > "$copy/result"
+    fi
+    return
+  fi
+  echo "survived" > "$copy/result"
 }
 
 if [ "${1:-}" = --row ]; then
@@ -82,29 +111,37 @@ start=$(date +%s)
 # run reach no row
 rm -rf "$work/base"
 mkdir -p "$work/base"
-{ git ls-files -z; git ls-files -z --others --exclude-standard dv/mutants; } | tar --null -T - --ignore-failed-read -cf - 2>/dev/null | tar -xf - -C "$work/base"
+{ git ls-files -z; git ls-files -z --others --exclude-standard dv/mutants; } |
+  tar --null -T - --ignore-failed-read -cf - 2>/dev/null | tar -xf - -C "$work/base"
 rm -rf "$work/base/build"
 
-# Jobs: one baseline per test on the unmodified copy, then the rows
+# Jobs: one baseline per test on the unmodified copy, then the rows, dearest
+# test first
+rows=$work/rows.tsv
 jobs=$work/jobs.tsv
+: > "$rows"
 : > "$jobs"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
   [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
-  printf "%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$test" "$old" "$new" >> "$jobs.rows"
+  printf "%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$test" "$old" "$new" >> "$rows"
 done
-touch "$jobs.rows"
-for test in $(cut -f4 "$jobs.rows" | sort -u); do
+tests=$(cut -f4 "$rows" | sort -u)
+for test in $tests; do
+  [[ " $order " == *" $test "* ]] || order="$order $test"
+done
+for test in $order; do
+  grep -qxF -- "$test" <<< "$tests" || continue
   printf "baseline-%s\t-\t0\t%s\t-\t-\n" "$test" "$test" >> "$jobs"
+  awk -F'\t' -v test="$test" '$4 == test' "$rows" >> "$jobs"
 done
-cat "$jobs.rows" >> "$jobs"
-rm -f "$jobs.rows"
 if [ ! -s "$jobs" ]; then
   echo "mutants: no row matches '$*'"
   exit 1
 fi
+echo "mutants: $(wc -l < "$rows") rows, $parallel at once, C++ flags '$cxxflags'"
 
 export -f run_row
-export work limit
+export work limit cxxflags proofs
 tr '\n' '\0' < "$jobs" | xargs -0 -P "$parallel" -I{} bash -c '
   IFS=$'"'"'\t'"'"' read -r id file line test old new <<< "$1"
   run_row "$id" "$file" "$line" "$test" "$old" "$new"
@@ -130,18 +167,31 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
 done >> "$results"
 
 waived=0
+declare -A tally=()
 while IFS=$'\t' read -r id file kind test result; do
   case $id in id|baseline-*) continue ;; esac
-  [ "$result" = killed ] && continue
   reason=""
-  [ -f "$waivers" ] && reason=$(awk -F'\t' -v id="$id" '$1 == id && NF >= 2 && $2 != "" {print $2}' "$waivers")
-  if [ "$result" = survived ] && [ -n "$reason" ]; then
-    waived=$((waived + 1))
-    echo "mutants: $id survived, waived: $reason"
-  else
-    echo "mutants: $id $result ($test)"
-    failed=1
+  if [ "$result" = survived ] && [ -f "$waivers" ]; then
+    reason=$(awk -F'\t' -v id="$id" '$1 == id && NF >= 2 && $2 != "" {print $2}' "$waivers")
+    if [ -n "$reason" ]; then
+      result=waived
+      waived=$((waived + 1))
+      echo "mutants: $id survived, waived: $reason"
+    fi
   fi
+  tally[$result]=$((${tally[$result]:-0} + 1))
+  case $result in
+    killed | waived) ;;
+    proved) echo "mutants: $id survived, proved equivalent by dv/mutants/proofs/$id.sby" ;;
+    line-gone | line-ambiguous)
+      echo "mutants: $id $result ($(cat "$work/$id/reason")), the table must be updated"
+      failed=1
+      ;;
+    *)
+      echo "mutants: $id $result ($test)"
+      failed=1
+      ;;
+  esac
 done < "$results"
 if [ "$waived" -gt 2 ]; then
   echo "mutants: $waived waivers, at most 2 are allowed"
@@ -149,6 +199,11 @@ if [ "$waived" -gt 2 ]; then
 fi
 
 column -t -s $'\t' "$results"
-echo "mutants: $(($(date +%s) - start)) s, results in $results"
+summary=""
+for result in killed proved waived survived line-gone line-ambiguous build-error timeout not-applied proof-failed no-result; do
+  [ -n "${tally[$result]:-}" ] && summary="$summary, ${tally[$result]} $result"
+done
+echo "mutants: ${summary#, }"
+echo "mutants: $(($(date +%s) - start)) s wall time, $parallel rows at once, results in $results"
 [ "$failed" = 0 ] || { echo "mutants: FAILED"; exit 1; }
-echo "mutants: every row killed or waived"
+echo "mutants: every row killed, proved or waived"

@@ -11,7 +11,7 @@ MUTANT_BUILD_test-commit = $(COMMIT_BUILD)/Vkuf_commit_tb
 
 .PHONY: mutants
 mutants:
-	dv/mutants/run.sh
+	JOBS=$(JOBS) dv/mutants/run.sh
 
 mutant-build-%:
 	@test -n "$(MUTANT_BUILD_$*)" || { echo "no build products listed for $*"; exit 1; }

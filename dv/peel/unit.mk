@@ -43,11 +43,6 @@ test-peel: $(foreach variant,$(PEEL_VARIANTS),$(PEEL_BUILD)/$(variant)/Vkuf_peel
 peel-budget: $(PEEL_BUILD)/array/Vkuf_peel
 	$(PEEL_BUILD)/array/Vkuf_peel +seed=1 +budget=1000
 
-# Deliberate test bugs on copies of the RTL; every one must fail the testbench
-.PHONY: peel-mutants
-peel-mutants:
-	python3 dv/peel/run_mutants.py
-
 # Line coverage of the engine on one seed of the narrow build
 .PHONY: peel-coverage
 peel-coverage:
