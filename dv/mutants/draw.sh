@@ -69,15 +69,17 @@ mutate() {
   return 1
 }
 
+# New IDs follow the highest one ever given, retired rows included
 if [ "$append" = 1 ]; then
-  id=$(tail -n 1 "$table" | cut -f1 | tr -dc '0-9' | sed 's/^0*//')
+  id=$(tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f1 | tr -dc '0-9\n' | sed 's/^0*//' |
+    sort -n | tail -n 1)
   id=${id:-0}
 else
   printf "id\tfile\tline\tkind\ttest\told\tnew\n" > "$table"
   id=0
 fi
 used=$(mktemp)
-tail -n +2 "$table" | cut -f2,3 > "$used"
+tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f2,3 > "$used"
 for kind in control data; do
   [ "$kind" = control ] && want=$((count / 2)) || want=$((count - count / 2))
   got=0

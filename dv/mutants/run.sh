@@ -11,7 +11,6 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 waivers=$root/dv/mutants/waivers.tsv
-proofs=$root/dv/mutants/proofs
 work=${MUTANT_WORK:-$root/build/mutants}
 jobs_total=${JOBS:-$(nproc)}
 parallel=${MUTANT_PARALLEL:-$((jobs_total / 2))}
@@ -85,9 +84,11 @@ PY
     return
   fi
 
-  # A survivor with a proof: every task must give its expected status
-  if [ "$file" != - ] && [ -f "$proofs/$id.sby" ]; then
-    if (cd "$proofs" && timeout "$limit" sby -f -d "$copy/proof" "$id.sby") > "$copy/proof.log" 2>&1; then
+  # A survivor with a proof: every task must give its expected status. The
+  # proof reads the unmodified snapshot.
+  if [ "$file" != - ] && [ -f "$work/base/dv/mutants/proofs/$id.sby" ]; then
+    if (cd "$work/base/dv/mutants/proofs" && timeout "$limit" sby -f --prefix "$copy/proof" "$id.sby") \
+      > "$copy/proof.log" 2>&1; then
       echo "proved" > "$copy/result"
     else
       echo "proof-failed" > "$copy/result"
@@ -141,7 +142,7 @@ fi
 echo "mutants: $(wc -l < "$rows") rows, $parallel at once, C++ flags '$cxxflags'"
 
 export -f run_row
-export work limit cxxflags proofs
+export work limit cxxflags
 tr '\n' '\0' < "$jobs" | xargs -0 -P "$parallel" -I{} bash -c '
   IFS=$'"'"'\t'"'"' read -r id file line test old new <<< "$1"
   run_row "$id" "$file" "$line" "$test" "$old" "$new"
