@@ -98,113 +98,113 @@ PY
   echo "survived" > "$copy/result"
 }
 
-if [ "${1:-}" = --row ]; then
-  shift
-  run_row "$@"
-  exit 0
-fi
+# The whole run is one function, read in full before it starts, so an edit of
+# this file during a run cannot change the rest of that run
+main() {
+  only=" $* "
+  mkdir -p "$work"
+  start=$(date +%s)
 
-only=" $* "
-mkdir -p "$work"
-start=$(date +%s)
+  # One snapshot of the tracked files and this folder, so edits made during the
+  # run reach no row
+  rm -rf "$work/base"
+  mkdir -p "$work/base"
+  { git ls-files -z; git ls-files -z --others --exclude-standard dv/mutants; } |
+    tar --null -T - --ignore-failed-read -cf - 2>/dev/null | tar -xf - -C "$work/base"
+  rm -rf "$work/base/build"
 
-# One snapshot of the tracked files and this folder, so edits made during the
-# run reach no row
-rm -rf "$work/base"
-mkdir -p "$work/base"
-{ git ls-files -z; git ls-files -z --others --exclude-standard dv/mutants; } |
-  tar --null -T - --ignore-failed-read -cf - 2>/dev/null | tar -xf - -C "$work/base"
-rm -rf "$work/base/build"
+  # Jobs: one baseline per test on the unmodified copy, then the rows, dearest
+  # test first
+  rows=$work/rows.tsv
+  jobs=$work/jobs.tsv
+  : > "$rows"
+  : > "$jobs"
+  tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
+    [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
+    printf "%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$test" "$old" "$new" >> "$rows"
+  done
+  tests=$(cut -f4 "$rows" | sort -u)
+  for test in $tests; do
+    [[ " $order " == *" $test "* ]] || order="$order $test"
+  done
+  for test in $order; do
+    grep -qxF -- "$test" <<< "$tests" || continue
+    printf "baseline-%s\t-\t0\t%s\t-\t-\n" "$test" "$test" >> "$jobs"
+    awk -F'\t' -v test="$test" '$4 == test' "$rows" >> "$jobs"
+  done
+  if [ ! -s "$jobs" ]; then
+    echo "mutants: no row matches '$*'"
+    exit 1
+  fi
+  echo "mutants: $(wc -l < "$rows") rows, $parallel at once, C++ flags '$cxxflags'"
 
-# Jobs: one baseline per test on the unmodified copy, then the rows, dearest
-# test first
-rows=$work/rows.tsv
-jobs=$work/jobs.tsv
-: > "$rows"
-: > "$jobs"
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
-  [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
-  printf "%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$test" "$old" "$new" >> "$rows"
-done
-tests=$(cut -f4 "$rows" | sort -u)
-for test in $tests; do
-  [[ " $order " == *" $test "* ]] || order="$order $test"
-done
-for test in $order; do
-  grep -qxF -- "$test" <<< "$tests" || continue
-  printf "baseline-%s\t-\t0\t%s\t-\t-\n" "$test" "$test" >> "$jobs"
-  awk -F'\t' -v test="$test" '$4 == test' "$rows" >> "$jobs"
-done
-if [ ! -s "$jobs" ]; then
-  echo "mutants: no row matches '$*'"
-  exit 1
-fi
-echo "mutants: $(wc -l < "$rows") rows, $parallel at once, C++ flags '$cxxflags'"
+  export -f run_row
+  export work limit cxxflags
+  tr '\n' '\0' < "$jobs" | xargs -0 -P "$parallel" -I{} bash -c '
+    IFS=$'"'"'\t'"'"' read -r id file line test old new <<< "$1"
+    run_row "$id" "$file" "$line" "$test" "$old" "$new"
+    echo "$id: $(cat "$work/$id/result" 2>/dev/null || echo no-result)"
+  ' _ {}
 
-export -f run_row
-export work limit cxxflags
-tr '\n' '\0' < "$jobs" | xargs -0 -P "$parallel" -I{} bash -c '
-  IFS=$'"'"'\t'"'"' read -r id file line test old new <<< "$1"
-  run_row "$id" "$file" "$line" "$test" "$old" "$new"
-  echo "$id: $(cat "$work/$id/result" 2>/dev/null || echo no-result)"
-' _ {}
+  # Results table and verdict
+  results=$work/results.tsv
+  printf "id\tfile\tkind\ttest\tresult\n" > "$results"
+  failed=0
+  for test in $(awk -F'\t' '$1 ~ /^baseline-/ {print $4}' "$jobs"); do
+    result=$(cat "$work/baseline-$test/result" 2>/dev/null || echo no-result)
+    case $result in survived) result=passed ;; killed) result=failed ;; esac
+    printf "baseline-%s\t-\t-\t%s\t%s\n" "$test" "$test" "$result" >> "$results"
+    if [ "$result" != passed ]; then
+      echo "mutants: $test fails on the unmodified tree ($result), so no row of it counts"
+      failed=1
+    fi
+  done
+  tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
+    cut -f1 "$jobs" | grep -qxF -- "$id" || continue
+    printf "%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$kind" "$test" "$(cat "$work/$id/result" 2>/dev/null || echo no-result)"
+  done >> "$results"
 
-# Results table and verdict
-results=$work/results.tsv
-printf "id\tfile\tkind\ttest\tresult\n" > "$results"
-failed=0
-for test in $(awk -F'\t' '$1 ~ /^baseline-/ {print $4}' "$jobs"); do
-  result=$(cat "$work/baseline-$test/result" 2>/dev/null || echo no-result)
-  case $result in survived) result=passed ;; killed) result=failed ;; esac
-  printf "baseline-%s\t-\t-\t%s\t%s\n" "$test" "$test" "$result" >> "$results"
-  if [ "$result" != passed ]; then
-    echo "mutants: $test fails on the unmodified tree ($result), so no row of it counts"
+  waived=0
+  declare -A tally=()
+  while IFS=$'\t' read -r id file kind test result; do
+    case $id in id|baseline-*) continue ;; esac
+    reason=""
+    if [ "$result" = survived ] && [ -f "$waivers" ]; then
+      reason=$(awk -F'\t' -v id="$id" '$1 == id && NF >= 2 && $2 != "" {print $2}' "$waivers")
+      if [ -n "$reason" ]; then
+        result=waived
+        waived=$((waived + 1))
+        echo "mutants: $id survived, waived: $reason"
+      fi
+    fi
+    tally[$result]=$((${tally[$result]:-0} + 1))
+    case $result in
+      killed | waived) ;;
+      proved) echo "mutants: $id survived, proved equivalent by dv/mutants/proofs/$id.sby" ;;
+      line-gone | line-ambiguous)
+        echo "mutants: $id $result ($(cat "$work/$id/reason")), the table must be updated"
+        failed=1
+        ;;
+      *)
+        echo "mutants: $id $result ($test)"
+        failed=1
+        ;;
+    esac
+  done < "$results"
+  if [ "$waived" -gt 2 ]; then
+    echo "mutants: $waived waivers, at most 2 are allowed"
     failed=1
   fi
-done
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind test old new; do
-  cut -f1 "$jobs" | grep -qxF -- "$id" || continue
-  printf "%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$kind" "$test" "$(cat "$work/$id/result" 2>/dev/null || echo no-result)"
-done >> "$results"
 
-waived=0
-declare -A tally=()
-while IFS=$'\t' read -r id file kind test result; do
-  case $id in id|baseline-*) continue ;; esac
-  reason=""
-  if [ "$result" = survived ] && [ -f "$waivers" ]; then
-    reason=$(awk -F'\t' -v id="$id" '$1 == id && NF >= 2 && $2 != "" {print $2}' "$waivers")
-    if [ -n "$reason" ]; then
-      result=waived
-      waived=$((waived + 1))
-      echo "mutants: $id survived, waived: $reason"
-    fi
-  fi
-  tally[$result]=$((${tally[$result]:-0} + 1))
-  case $result in
-    killed | waived) ;;
-    proved) echo "mutants: $id survived, proved equivalent by dv/mutants/proofs/$id.sby" ;;
-    line-gone | line-ambiguous)
-      echo "mutants: $id $result ($(cat "$work/$id/reason")), the table must be updated"
-      failed=1
-      ;;
-    *)
-      echo "mutants: $id $result ($test)"
-      failed=1
-      ;;
-  esac
-done < "$results"
-if [ "$waived" -gt 2 ]; then
-  echo "mutants: $waived waivers, at most 2 are allowed"
-  failed=1
-fi
+  column -t -s $'\t' "$results"
+  summary=""
+  for result in killed proved waived survived line-gone line-ambiguous build-error timeout not-applied proof-failed no-result; do
+    [ -n "${tally[$result]:-}" ] && summary="$summary, ${tally[$result]} $result"
+  done
+  echo "mutants: ${summary#, }"
+  echo "mutants: $(($(date +%s) - start)) s wall time, $parallel rows at once, results in $results"
+  [ "$failed" = 0 ] || { echo "mutants: FAILED"; exit 1; }
+  echo "mutants: every row killed, proved or waived"
+}
 
-column -t -s $'\t' "$results"
-summary=""
-for result in killed proved waived survived line-gone line-ambiguous build-error timeout not-applied proof-failed no-result; do
-  [ -n "${tally[$result]:-}" ] && summary="$summary, ${tally[$result]} $result"
-done
-echo "mutants: ${summary#, }"
-echo "mutants: $(($(date +%s) - start)) s wall time, $parallel rows at once, results in $results"
-[ "$failed" = 0 ] || { echo "mutants: FAILED"; exit 1; }
-echo "mutants: every row killed, proved or waived"
+main "$@"
