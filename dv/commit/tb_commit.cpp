@@ -46,6 +46,8 @@ struct Beat {
   bool last;
   int tid;
   int tuser;
+  int window_beats;  // on a window's first beat: beats of the whole window
+  int window_records;
 };
 
 struct WriteBack {
@@ -120,6 +122,7 @@ struct Model {
     wbs->push_back(wb);
 
     int pauli = w.basis ? 0 : 1;
+    size_t first_beat = beats->size();
     for (int l = 0; l < w.commit; l++) {
       if (l == 0 && w.model_restart) {
         frame[w.stream][0].assign(kDataBits, 0);
@@ -141,9 +144,9 @@ struct Model {
       int tuser = w.basis | ((w.logical ? 1 : 0) << 1);
       if (w.logical) {
         uint64_t data = seq | (uint64_t(flip) << 32) | (uint64_t(parity) << 33);
-        beats->push_back({data, true, w.stream, tuser});
+        beats->push_back({data, true, w.stream, tuser, 0, 0});
       } else {
-        beats->push_back({seq | (uint64_t(w.distance) << 32), false, w.stream, tuser});
+        beats->push_back({seq | (uint64_t(w.distance) << 32), false, w.stream, tuser, 0, 0});
         int count = (w.distance * w.distance + 63) / 64;
         for (int b = 0; b < count; b++) {
           uint64_t data = 0;
@@ -151,9 +154,13 @@ struct Model {
             int bit = b * 64 + k;
             if (bit < kDataBits && masks[l][bit]) data |= uint64_t(1) << k;
           }
-          beats->push_back({data, b == count - 1, w.stream, tuser});
+          beats->push_back({data, b == count - 1, w.stream, tuser, 0, 0});
         }
       }
+    }
+    if (beats->size() > first_beat) {
+      (*beats)[first_beat].window_beats = int(beats->size() - first_beat);
+      (*beats)[first_beat].window_records = w.commit;
     }
   }
 
@@ -302,6 +309,20 @@ struct Phase {
   int wb_ready_pct;
   int edge_pct;
   int reset_at;  // window index after which reset hits, -1 for none
+  bool full_rate;  // m_axis_tready held high: every window's beats leave back to back
+};
+
+// Output rate of one phase: windows whose beats left back to back
+struct RateCount {
+  uint64_t windows = 0;
+  uint64_t records = 0;
+  uint64_t beats = 0;
+  uint64_t cycles = 0;
+  uint64_t mask_records = 0;
+  uint64_t mask_cycles = 0;
+  uint64_t d17_records = 0;
+  uint64_t d17_cycles = 0;
+  uint64_t slow_windows = 0;
 };
 
 bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
@@ -325,6 +346,13 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   int hold = 0;
   bool did_reset = false;
   uint64_t beats_seen = 0;
+  RateCount rate;
+  uint64_t window_begin = 0;
+  int window_left = 0;
+  int window_beats = 0;
+  int window_records = 0;
+  bool window_logical = false;
+  int window_distance = 0;
 
   while (true) {
     if (phase.reset_at >= 0 && !did_reset && int(edge_window) == phase.reset_at &&
@@ -425,7 +453,9 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     }
 
     // Sinks
-    if (hold > 0) {
+    if (phase.full_rate) {
+      dut->m_axis_tready = 1;
+    } else if (hold > 0) {
       hold--;
       dut->m_axis_tready = 0;
     } else {
@@ -473,6 +503,39 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
                    int(dut->m_axis_tlast), int(dut->m_axis_tid), int(dut->m_axis_tuser),
                    (unsigned long long)b.data, int(b.last), b.tid, b.tuser);
           bench.error(text);
+        }
+        if (b.window_beats > 0) {
+          window_begin = bench.cycle;
+          window_left = b.window_beats;
+          window_beats = b.window_beats;
+          window_records = b.window_records;
+          window_logical = (b.tuser >> 1) & 1;
+          window_distance = int((b.data >> 32) & 31);
+        }
+        if (window_left > 0 && --window_left == 0) {
+          uint64_t span = bench.cycle - window_begin + 1;
+          rate.windows++;
+          rate.records += window_records;
+          rate.beats += window_beats;
+          rate.cycles += span;
+          if (!window_logical) {
+            rate.mask_records += window_records;
+            rate.mask_cycles += span;
+            if (window_distance == 17) {
+              rate.d17_records += window_records;
+              rate.d17_cycles += span;
+            }
+          }
+          if (span != uint64_t(window_beats)) {
+            rate.slow_windows++;
+            if (phase.full_rate) {
+              char text[160];
+              snprintf(text, sizeof text,
+                       "window of %d records and %d beats took %llu cycles with tready high",
+                       window_records, window_beats, (unsigned long long)span);
+              bench.error(text);
+            }
+          }
         }
         beats.pop_front();
       }
@@ -552,6 +615,22 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   printf("phase %-22s windows %4zu beats %6llu cycle %8llu errors %d\n", phase.name,
          windows.size(), (unsigned long long)beats_seen, (unsigned long long)bench.cycle,
          bench.errors);
+  if (phase.full_rate) {
+    printf("  full rate: %llu windows, %llu records, %llu beats in %llu cycles, "
+           "%llu windows slower than one beat per cycle\n",
+           (unsigned long long)rate.windows, (unsigned long long)rate.records,
+           (unsigned long long)rate.beats, (unsigned long long)rate.cycles,
+           (unsigned long long)rate.slow_windows);
+    if (rate.mask_records > 0) {
+      printf("  full rate: mask records %.2f cycles each\n",
+             double(rate.mask_cycles) / double(rate.mask_records));
+    }
+    if (rate.d17_records > 0) {
+      printf("  full rate: distance-17 mask records %.2f cycles each\n",
+             double(rate.d17_cycles) / double(rate.d17_records));
+    }
+    if (rate.windows == 0) bench.error("full-rate phase measured no window");
+  }
   return bench.errors == 0;
 }
 
@@ -581,11 +660,13 @@ int main(int argc, char** argv) {
   dut->rst_n = 1;
 
   const Phase phases[] = {
-      {"small streams, free", false, 120, 100, 100, 100, -1},
-      {"small streams, held", false, 120, 30, 40, 70, -1},
-      {"large, random", true, 80, 70, 60, 80, -1},
-      {"reset in traffic", false, 120, 60, 60, 80, 20},
-      {"after reset, large", true, 60, 90, 90, 90, -1},
+      {"small streams, free", false, 120, 100, 100, 100, -1, false},
+      {"small streams, held", false, 120, 30, 40, 70, -1, false},
+      {"large, random", true, 80, 70, 60, 80, -1, false},
+      {"reset in traffic", false, 120, 60, 60, 80, 20, false},
+      {"after reset, large", true, 60, 90, 90, 90, -1, false},
+      {"full rate, small", false, 120, 100, 100, 100, -1, true},
+      {"full rate, large", true, 80, 100, 100, 100, -1, true},
   };
   bool ok = true;
   for (const Phase& phase : phases) {

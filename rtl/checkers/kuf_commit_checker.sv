@@ -64,7 +64,7 @@ module kuf_commit_checker (
     input logic [               `KUF_LAYER_W-1:0] win_commit_layers_reg,
     input logic [              `KUF_STREAM_W-1:0] win_stream_reg,
     input logic                                   win_z,
-    input logic                                   read_pending_reg,
+    input logic                                   rec_fire,
     input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_x_flat,
     input logic [`KUF_STREAMS*`KUF_DATA_BITS-1:0] frame_z_flat
 );
@@ -149,8 +149,9 @@ module kuf_commit_checker (
       frame_z_flat[win_stream_reg*DATA_BITS+:DATA_BITS];
 
   a_observable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_pending_reg |=> rec_obs == ^(frame_now & support(
+  assert property (@(posedge clk) disable iff (!rst_n) rec_fire |=> $past(
+      rec_obs
+  ) == ^(frame_now & support(
       win_distance_reg, win_z
   )));
 
@@ -251,7 +252,7 @@ bind kuf_commit kuf_commit_checker u_commit_checker (
     .win_commit_layers_reg(win_commit_layers_reg),
     .win_stream_reg       (win_stream_reg),
     .win_z                (win_z),
-    .read_pending_reg     (read_pending_reg),
+    .rec_fire             (rec_fire),
     .frame_x_flat         (frame_x_flat),
     .frame_z_flat         (frame_z_flat)
 );

@@ -28,6 +28,11 @@ module kuf_output_checker (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
 
+  // Full rate: a record offered while the port takes beats gives a beat in the next cycle
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && m_axis_tready |=> m_axis_tvalid);
+
   // AXI4-Stream: valid held and payload stable until ready
   a_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,7 +91,9 @@ module kuf_output_checker (
       beat_fire && m_axis_tuser[`KUF_OUT_U_KIND] == `KUF_REC_MASK |->
       m_axis_tlast == ({6'd0, beats_now} == expected_mask_beats + 1'b1));
 
-  // Every record leaves as exactly one packet
+  // Every record leaves as exactly one packet. A record is taken with its
+  // last beat, which can wait in the skid register behind another record's
+  // last beat, so two records can be open.
   logic [1:0] open_records_reg;
 
   always_ff @(posedge clk) begin
@@ -99,11 +106,11 @@ module kuf_output_checker (
   end
 
   a_record_packets :
-  assert property (@(posedge clk) disable iff (!rst_n) open_records_reg <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) open_records_reg <= 2'd2);
 
   a_no_stray_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_fire && m_axis_tlast |-> open_records_reg == 2'd1 || (rec_valid && rec_ready));
+      beat_fire && m_axis_tlast |-> open_records_reg != 2'd0);
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);

@@ -4,8 +4,9 @@
 // engine's kept spatial edges into per-layer masks held in a RAM
 // (read-modify-write, one edge every two cycles), and collect the commit-line
 // time edges as a tile-order toggle mask for the buffer write-back. After the
-// end beat we read the commit layers back in round order, update the stream's
-// frame and observable and hold one record per round for the output.
+// end beat we read the commit layers back in round order and offer one record
+// per round to the output. The mask stays on the RAM output while its record
+// waits, and the frame and observable are updated when the output takes it.
 
 `include "kuf_defs.vh"
 
@@ -195,13 +196,12 @@ module kuf_commit (
   reg [     INDEX_W-1:0] e2_index_reg;
 
   // Readout registers
+  reg [     LAYER_W-1:0] read_next_reg;
   reg [     LAYER_W-1:0] read_layer_reg;
-  reg                    read_pending_reg;
   reg                    rec_valid_reg;
   reg                    rec_written_reg;
   reg [       SEQ_W-1:0] rec_seq_reg;
   reg                    rec_flip_reg;
-  reg                    rec_obs_reg;
 
   // Write-back request
   reg                    wb_valid_reg;
@@ -257,17 +257,17 @@ module kuf_commit (
   // One-hot layer and tile selects, so no index reaches past the vectors
   wire [    LAYERS-1:0] e1_layer_bit;
   wire [    LAYERS-1:0] e2_layer_bit;
-  wire [    LAYERS-1:0] read_layer_bit;
+  wire [    LAYERS-1:0] read_next_bit;
   wire [`KUF_TILES-1:0] e1_tile_bit;
   wire                  e2_written;
   wire                  read_written;
 
   assign e1_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e1_layer_reg;
   assign e2_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e2_layer_reg;
-  assign read_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << read_layer_reg;
+  assign read_next_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << read_next_reg;
   assign e1_tile_bit = {{(`KUF_TILES - 1) {1'b0}}, 1'b1} << e1_tile_reg;
   assign e2_written = |(layer_written_reg & e2_layer_bit);
-  assign read_written = |(layer_written_reg & read_layer_bit);
+  assign read_written = |(layer_written_reg & read_next_bit);
 
   // Mask RAM port
   reg                   ram_ce;
@@ -277,9 +277,10 @@ module kuf_commit (
   wire [ DATA_BITS-1:0] ram_old;
   wire [ DATA_BITS-1:0] ram_wdata;
   wire                  read_issue;
+  wire                  rec_fire;
 
-  assign read_issue = (state_reg == ST_COMMIT) && !read_pending_reg && !rec_valid_reg &&
-      (read_layer_reg != win_commit_layers_reg);
+  assign read_issue = (state_reg == ST_COMMIT) && (!rec_valid_reg || rec_fire) &&
+      (read_next_reg != win_commit_layers_reg);
 
   always @(*) begin
     ram_ce   = 1'b0;
@@ -293,7 +294,7 @@ module kuf_commit (
       ram_ce = 1'b1;
     end else if (read_issue) begin
       ram_ce   = 1'b1;
-      ram_addr = read_layer_reg[RAM_ADDR_W-1:0];
+      ram_addr = read_next_reg[RAM_ADDR_W-1:0];
     end
   end
 
@@ -315,7 +316,6 @@ module kuf_commit (
   // Control
   wire window_start;
   wire edges_done;
-  wire rec_fire;
   wire wb_fire;
   wire read_last;
 
@@ -325,8 +325,8 @@ module kuf_commit (
   assign edges_done = (state_reg == ST_EDGES) && e1_advance && e1_end_reg;
   assign rec_fire = rec_valid_reg && rec_ready;
   assign wb_fire = wb_valid_reg && wb_ready;
-  assign read_last = (state_reg == ST_COMMIT) && !read_pending_reg &&
-      (read_layer_reg == win_commit_layers_reg);
+  assign read_last = (state_reg == ST_COMMIT) && !rec_valid_reg &&
+      (read_next_reg == win_commit_layers_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -461,22 +461,21 @@ module kuf_commit (
 
   // Readout
   always @(posedge clk) begin
-    if (!rst_n) begin
-      read_pending_reg <= 1'b0;
-    end else begin
-      read_pending_reg <= read_issue;
+    if (window_start) begin
+      read_next_reg <= {LAYER_W{1'b0}};
+    end else if (read_issue) begin
+      read_next_reg <= read_next_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (window_start) begin
-      read_layer_reg <= {LAYER_W{1'b0}};
-    end else if (read_pending_reg) begin
-      read_layer_reg <= read_layer_reg + 1'b1;
+    if (read_issue) begin
+      read_layer_reg <= read_next_reg;
     end
   end
 
   // Frames and observables
+  wire                         restart_pending;
   wire                         restart_now;
   wire                         update_pauli;
   wire [        DATA_BITS-1:0] update_mask;
@@ -494,13 +493,14 @@ module kuf_commit (
 
   // X-basis windows correct Z errors, so they update the Z frame
   assign update_pauli = !win_z;
-  assign restart_now = read_pending_reg && (read_layer_reg == {LAYER_W{1'b0}}) && win_restart_reg;
-  assign update_mask = read_written ? ram_rdata : {DATA_BITS{1'b0}};
-  assign update_flip = |(layer_flip_reg & read_layer_bit);
+  assign restart_pending = (read_layer_reg == {LAYER_W{1'b0}}) && win_restart_reg;
+  assign restart_now = rec_fire && restart_pending;
+  assign update_mask = rec_written_reg ? ram_rdata : {DATA_BITS{1'b0}};
+  assign update_flip = rec_flip_reg;
   assign obs_old = win_z ?
       (obs_z_valid_reg[win_stream_reg] && obs_z_reg[win_stream_reg]) :
       (obs_x_valid_reg[win_stream_reg] && obs_x_reg[win_stream_reg]);
-  assign obs_new = (obs_old && !restart_now) ^ update_flip;
+  assign obs_new = (obs_old && !restart_pending) ^ update_flip;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -526,7 +526,7 @@ module kuf_commit (
       frame_z_valid_reg <= {STREAMS{1'b0}};
       obs_x_valid_reg   <= {STREAMS{1'b0}};
       obs_z_valid_reg   <= {STREAMS{1'b0}};
-    end else if (read_pending_reg) begin
+    end else if (rec_fire) begin
       if (restart_now) begin
         frame_x_valid_reg[win_stream_reg] <= 1'b0;
         frame_z_valid_reg[win_stream_reg] <= 1'b0;
@@ -547,7 +547,7 @@ module kuf_commit (
   end
 
   always @(posedge clk) begin
-    if (read_pending_reg) begin
+    if (rec_fire) begin
       if (win_z) begin
         obs_z_reg[win_stream_reg] <= obs_new;
       end else begin
@@ -567,7 +567,7 @@ module kuf_commit (
       wire [WIDTH-1:0] old_x;
       wire [WIDTH-1:0] old_z;
 
-      assign hit   = read_pending_reg && (win_stream_reg == stream);
+      assign hit   = rec_fire && (win_stream_reg == stream);
       assign old_x = (frame_x_valid_reg[stream] && !restart_now) ? frame_x_reg : {WIDTH{1'b0}};
       assign old_z = (frame_z_valid_reg[stream] && !restart_now) ? frame_z_reg : {WIDTH{1'b0}};
 
@@ -619,11 +619,11 @@ module kuf_commit (
     end
   endgenerate
 
-  // Record held for the output
+  // Record offered to the output
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_valid_reg <= 1'b0;
-    end else if (read_pending_reg) begin
+    end else if (read_issue) begin
       rec_valid_reg <= 1'b1;
     end else if (rec_fire) begin
       rec_valid_reg <= 1'b0;
@@ -631,24 +631,24 @@ module kuf_commit (
   end
 
   always @(posedge clk) begin
-    if (read_pending_reg) begin
+    if (read_issue) begin
       rec_written_reg <= read_written;
-      rec_seq_reg <= win_first_seq_reg + {{(SEQ_W - LAYER_W) {1'b0}}, read_layer_reg};
-      rec_flip_reg <= update_flip;
-      rec_obs_reg <= obs_new;
+      rec_seq_reg <= win_first_seq_reg + {{(SEQ_W - LAYER_W) {1'b0}}, read_next_reg};
+      rec_flip_reg <= |(layer_flip_reg & read_next_bit);
     end
   end
 
-  // The mask RAM holds its read data until the next read, and no read is
-  // issued while a record waits, so the record mask is taken from the RAM.
+  // The mask RAM holds its read data until the next read, and the next read
+  // is issued only in the cycle the output takes the record, so the record
+  // mask is taken from the RAM.
   assign rec_valid = rec_valid_reg;
   assign rec_stream = win_stream_reg;
   assign rec_basis = win_z;
   assign rec_seq = rec_seq_reg;
   assign rec_logical = win_logical_reg;
   assign rec_distance = win_distance_reg;
-  assign rec_mask = rec_written_reg ? ram_rdata : {DATA_BITS{1'b0}};
+  assign rec_mask = update_mask;
   assign rec_flip = rec_flip_reg;
-  assign rec_obs = rec_obs_reg;
+  assign rec_obs = obs_new;
 
 endmodule

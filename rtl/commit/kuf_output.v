@@ -1,9 +1,11 @@
 // Correction output
 //
-// We turn each record held by the commit unit into AXI4-Stream beats through
-// one registered output stage. A full-mask record is a header beat and then
-// the mask in 64-bit beats, a logical record is a single beat. The record is
-// acknowledged when its last beat enters the output register.
+// We turn each record held by the commit unit into AXI4-Stream beats, one
+// beat per cycle. A full-mask record is a header beat and then the mask in
+// 64-bit beats, a logical record is a single beat. The record is acknowledged
+// when its last beat is taken, so the next record can follow in the next
+// cycle. A skid register behind the output register keeps m_axis_tready out
+// of the record handshake.
 
 `include "kuf_defs.vh"
 
@@ -37,30 +39,37 @@ module kuf_output (
   localparam DIST_W = `KUF_DIST_W;
   localparam SEQ_W = `KUF_SEQ_W;
 
-  reg  [          AXIS_W-1:0] tdata_reg;
+  localparam BEAT_FIELDS_W = AXIS_W + 1 + `KUF_STREAM_W + `KUF_OUT_TUSER_W;
+
+  // Output and skid registers
   reg                         tvalid_reg;
-  reg                         tlast_reg;
-  reg  [   `KUF_STREAM_W-1:0] tid_reg;
-  reg  [`KUF_OUT_TUSER_W-1:0] tuser_reg;
+  reg  [   BEAT_FIELDS_W-1:0] out_beat_reg;
+  reg                         skid_valid_reg;
+  reg  [   BEAT_FIELDS_W-1:0] skid_beat_reg;
   reg  [          BEAT_W-1:0] beat_reg;
 
-  wire                        slot_free;
-  wire                        load;
+  wire                        beat_ready;
+  wire                        beat_take;
+  wire                        out_free;
   wire [        2*DIST_W-1:0] mask_beats;
   wire                        last_beat;
   wire [        MASK_PAD-1:0] mask_pad;
   wire [          BEAT_W-1:0] mask_beat;
   reg  [          AXIS_W-1:0] beat_data;
+  wire [   BEAT_FIELDS_W-1:0] beat_fields;
+  wire [`KUF_OUT_TUSER_W-1:0] beat_user;
   wire [        2*DIST_W-1:0] distance_square;
 
   // Mask beats are ceil(d * d / 64)
   assign distance_square = rec_distance * rec_distance;
   assign mask_beats = (distance_square + (AXIS_W - 1)) >> $clog2(AXIS_W);
 
-  assign slot_free = !tvalid_reg || m_axis_tready;
-  assign load = rec_valid && slot_free;
+  // Beat handshake: ready comes from the skid register only
+  assign beat_ready = rst_n && !skid_valid_reg;
+  assign beat_take = rec_valid && beat_ready;
+  assign out_free = !tvalid_reg || m_axis_tready;
   assign last_beat = rec_logical || ({{(2 * DIST_W - BEAT_W) {1'b0}}, beat_reg} == mask_beats);
-  assign rec_ready = rst_n && load && last_beat;
+  assign rec_ready = beat_take && last_beat;
 
   assign mask_pad = {{(MASK_PAD - `KUF_DATA_BITS) {1'b0}}, rec_mask};
   assign mask_beat = beat_reg - 1'b1;
@@ -80,36 +89,47 @@ module kuf_output (
     end
   end
 
+  assign beat_user[`KUF_OUT_U_BASIS] = rec_basis;
+  assign beat_user[`KUF_OUT_U_KIND] = rec_logical ? `KUF_REC_LOGICAL : `KUF_REC_MASK;
+  assign beat_fields = {beat_data, last_beat, rec_stream, beat_user};
+
+  // Beat counter
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= {BEAT_W{1'b0}};
+    end else if (beat_take) begin
+      beat_reg <= last_beat ? {BEAT_W{1'b0}} : beat_reg + 1'b1;
+    end
+  end
+
+  // A beat taken while the output register is held waits in the skid
+  // register, which drains first.
   always @(posedge clk) begin
     if (!rst_n) begin
       tvalid_reg <= 1'b0;
-      beat_reg   <= {BEAT_W{1'b0}};
+      skid_valid_reg <= 1'b0;
     end else begin
-      if (load) begin
-        tvalid_reg <= 1'b1;
-      end else if (m_axis_tready) begin
-        tvalid_reg <= 1'b0;
+      if (out_free) begin
+        tvalid_reg <= skid_valid_reg || beat_take;
       end
-      if (load) begin
-        beat_reg <= last_beat ? {BEAT_W{1'b0}} : beat_reg + 1'b1;
+      if (out_free) begin
+        skid_valid_reg <= 1'b0;
+      end else if (beat_take) begin
+        skid_valid_reg <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (load) begin
-      tdata_reg <= beat_data;
-      tlast_reg <= last_beat;
-      tid_reg <= rec_stream;
-      tuser_reg[`KUF_OUT_U_BASIS] <= rec_basis;
-      tuser_reg[`KUF_OUT_U_KIND] <= rec_logical ? `KUF_REC_LOGICAL : `KUF_REC_MASK;
+    if (out_free) begin
+      out_beat_reg <= skid_valid_reg ? skid_beat_reg : beat_fields;
+    end
+    if (beat_take && !out_free) begin
+      skid_beat_reg <= beat_fields;
     end
   end
 
   assign m_axis_tvalid = rst_n && tvalid_reg;
-  assign m_axis_tdata = tdata_reg;
-  assign m_axis_tlast = tlast_reg;
-  assign m_axis_tid = tid_reg;
-  assign m_axis_tuser = tuser_reg;
+  assign {m_axis_tdata, m_axis_tlast, m_axis_tid, m_axis_tuser} = out_beat_reg;
 
 endmodule
