@@ -94,3 +94,10 @@ test-top-slices3: $(HARNESS_SLICES3_BIN)
 	$(HARNESS_SLICES3_BIN) $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt))
 
 TEST_TARGETS += $(HARNESS_TESTS)
+
+# Write-back bound and output rate with ingest at full rate
+.PHONY: test-top-writeback-full-rate
+test-top-writeback-full-rate: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/writeback_full_rate.txt
+
+TEST_TARGETS += test-top-writeback-full-rate

@@ -22,6 +22,7 @@ constexpr int kSlots = 64;
 constexpr int kTiles = 144;
 constexpr int kRowWords = 8;
 constexpr int kWatchdog = 200000;
+constexpr int kWriteBackBound = 9;  // cycles from the taken request to wb_done
 
 using Row = std::array<uint32_t, kRowWords>;
 
@@ -189,6 +190,8 @@ class Bench {
   int wb_issued_ = 0;
   int wb_done_count_ = 0;
   int wb_spill_count_ = 0;  // write-backs of basis rows holding erasure flags
+  uint64_t wb_taken_cycle_ = 0;
+  int wb_latency_max_ = 0;
   bool rel_valid_ = false;
   int rel_stream_ = 0, rel_count_ = 0;
 
@@ -605,6 +608,10 @@ void Bench::observe() {
           "wb_done stream %d basis %d, expected %d %d", top_->wb_done_stream,
           top_->wb_done_basis, wb_stream_, wb_basis_);
     if (wb_waiting_) {
+      int latency = int(cycle - wb_taken_cycle_);
+      CHECK(latency <= kWriteBackBound, "write-back took %d cycles, bound %d", latency,
+            kWriteBackBound);
+      wb_latency_max_ = std::max(wb_latency_max_, latency);
       wb_waiting_ = false;
       wb_done_count_++;
       int address = wb_large_ ? 4 * wb_slot_ + wb_basis_ : 64 * wb_stream_ + wb_slot_;
@@ -678,6 +685,7 @@ void Bench::observe() {
   if (wb_valid_ && top_->wb_ready) {
     wb_valid_ = false;
     wb_waiting_ = true;
+    wb_taken_cycle_ = cycle;
     wb_issued_++;
   }
   if (rel_valid_) {
@@ -792,6 +800,9 @@ int Bench::run() {
   if (sc_.p_wb > 0.0 && sc_.format.distance == 17 && sc_.format.erasure)
     CHECK(wb_spill_count_ > 0, "no write-back of a row holding erasure flags");
   CHECK(expected_notices_.empty() && expected_drops_.empty(), "outstanding expectations");
+  if (wb_done_count_ > 0)
+    std::printf("  %s: write-back at most %d cycles from request to done\n", sc_.name.c_str(),
+                wb_latency_max_);
   std::printf("  %s: %d packets, %d accepted, %d overflow, %d framing, %d marks, %d switches, "
               "%d write-backs, %llu cycles\n",
               sc_.name.c_str(), packets_done_, outcomes_[0], outcomes_[1], outcomes_[2], marks_,
@@ -933,6 +944,20 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.full_load = true;
     s.p_wb = 0.5;
     s.p_gap = 0.0;
+    add(s);
+  }
+  {
+    // Large rows without erasure: ingest wants every even slot and the
+    // loader takes every odd one, so the write-back lives on its reserved slot.
+    Scenario s;
+    s.name = "full load with write-back d17 no erasure";
+    s.format = Format{17, false, 0};
+    s.packets = 150;
+    s.full_load = true;
+    s.p_wb = 0.5;
+    s.p_gap = 0.0;
+    s.p_final = 0.0;
+    s.p_release = 1.0;
     add(s);
   }
   for (int d : {3, 9, 17}) {

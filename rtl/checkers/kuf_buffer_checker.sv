@@ -24,7 +24,7 @@ module kuf_buffer_checker (
     input logic [       `KUF_TILES-1:0] wb_toggle,
     input logic                         wb_done,
 
-    input logic phase_reg,
+    input logic [1:0] phase_reg,
     input logic ingest_grant,
     input logic loader_grant,
     input logic wb_read,
@@ -53,21 +53,31 @@ module kuf_buffer_checker (
       {wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle}
   ));
 
-  // Slot schedule: one owner per cycle, ingest on even and loader on odd cycles
+  // Slot schedule: loader on odd cycles, ingest in cycle 0 of the frame and
+  // the write-back in cycle 2, which ingest may use while no write-back waits
+  localparam logic [1:0] PHASE_INGEST = 2'd0;
+  localparam logic [1:0] PHASE_RESERVED = 2'd2;
+
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {ingest_grant, loader_grant, wb_read, wb_write}
   ));
 
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 phase_reg == $past(phase_reg) + 2'd1);
+
   a_ingest_even :
-  assert property (@(posedge clk) disable iff (!rst_n) ingest_grant |-> !phase_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_grant |-> !phase_reg[0]);
+
+  a_ingest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_reg == PHASE_INGEST |-> bw_ready);
 
   a_loader_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_grant |-> phase_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) br_ready == phase_reg[0]);
 
-  a_write_back_idle_slot :
+  a_write_back_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_read || wb_write) |-> (phase_reg ? !br_valid : !bw_valid));
+      (wb_read || wb_write) |-> phase_reg == PHASE_RESERVED);
 
   a_ram_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,6 +103,43 @@ module kuf_buffer_checker (
 
   a_wb_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) wb_open_reg |-> !wb_ready);
+
+  a_wb_taken_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_open_reg |-> wb_ready);
+
+  // Write-back bound: wb_done at most WB_BOUND cycles after the request is taken
+  localparam logic [3:0] WB_BOUND = 4'd9;
+  logic [3:0] wb_age_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) wb_age_reg <= '0;
+    else if (wb_valid && wb_ready) wb_age_reg <= 4'd1;
+    else if (wb_open_reg && wb_age_reg != 4'hf) wb_age_reg <= wb_age_reg + 4'd1;
+  end
+
+  a_write_back_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_open_reg && !wb_done |-> wb_age_reg < WB_BOUND);
+
+  // The row is read once and written once, in that order
+  logic wb_row_read_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) wb_row_read_reg <= 1'b0;
+    else if (wb_read) wb_row_read_reg <= 1'b1;
+    else if (wb_write) wb_row_read_reg <= 1'b0;
+  end
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_write |-> wb_row_read_reg && wb_open_reg);
+
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_read |-> !wb_row_read_reg && wb_open_reg);
+
+  a_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_done && !$past(
+      wb_none && wb_valid && wb_ready
+  ) |-> $past(
+      wb_write
+  ));
 
   // Nothing is ready in reset
   always_comb begin

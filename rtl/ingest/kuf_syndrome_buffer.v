@@ -1,9 +1,10 @@
 // Syndrome buffer
 //
-// One single-port RAM shared on a fixed two-cycle schedule: even cycles
-// belong to ingest writes and odd cycles to loader reads. The commit
-// write-back is a read-modify-write that borrows whichever slot its owner
-// leaves idle, one request at a time.
+// One single-port RAM shared on a fixed four-cycle schedule. Odd cycles
+// belong to loader reads and cycle 0 of the frame to ingest writes. Cycle 2 is
+// reserved for the commit write-back, a read-modify-write that reads in one
+// reserved cycle and writes in the next, and goes to ingest while no
+// write-back needs it.
 
 `include "kuf_defs.vh"
 
@@ -45,7 +46,11 @@ module kuf_syndrome_buffer (
   localparam WB_WRITE = 3'd3;
   localparam WB_DONE = 3'd4;
 
-  reg                        phase_reg;
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PHASE_INGEST = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_RESERVED = 2'd2;
+
+  reg  [        PHASE_W-1:0] phase_reg;
   reg                        loader_read_reg;
   reg  [     WB_STATE_W-1:0] wb_state_reg;
   reg  [     WB_STATE_W-1:0] wb_state_next;
@@ -54,9 +59,11 @@ module kuf_syndrome_buffer (
   reg  [  `KUF_STREAM_W-1:0] wb_stream_reg;
   reg  [   `KUF_BASIS_W-1:0] wb_basis_reg;
 
+  wire                       loader_slot;
+  wire                       reserved_slot;
+  wire                       wb_claim;
   wire                       ingest_grant;
   wire                       loader_grant;
-  wire                       slot_idle;
   wire                       wb_accept;
   wire                       wb_read;
   wire                       wb_write;
@@ -70,18 +77,20 @@ module kuf_syndrome_buffer (
   wire [`KUF_BUF_DATA_W-1:0] ram_rdata;
 
   // Slot schedule
-  assign bw_ready = rst_n && !phase_reg;
-  assign br_ready = rst_n && phase_reg;
+  assign loader_slot = phase_reg[0];
+  assign reserved_slot = (phase_reg == PHASE_RESERVED);
+  assign wb_claim = (wb_state_reg == WB_READ) || (wb_state_reg == WB_WRITE);
+  assign bw_ready = rst_n && ((phase_reg == PHASE_INGEST) || (reserved_slot && !wb_claim));
+  assign br_ready = rst_n && loader_slot;
   assign ingest_grant = bw_valid && bw_ready;
   assign loader_grant = br_valid && br_ready;
-  assign slot_idle = rst_n && (phase_reg ? !br_valid : !bw_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg <= 1'b0;
+      phase_reg <= PHASE_INGEST;
       loader_read_reg <= 1'b0;
     end else begin
-      phase_reg <= !phase_reg;
+      phase_reg <= phase_reg + 1'b1;
       loader_read_reg <= loader_grant;
     end
   end
@@ -116,8 +125,8 @@ module kuf_syndrome_buffer (
   // Write-back sequence
   assign wb_ready  = rst_n && (wb_state_reg == WB_IDLE);
   assign wb_accept = wb_valid && wb_ready;
-  assign wb_read   = (wb_state_reg == WB_READ) && slot_idle;
-  assign wb_write  = (wb_state_reg == WB_WRITE) && slot_idle;
+  assign wb_read   = (wb_state_reg == WB_READ) && reserved_slot;
+  assign wb_write  = (wb_state_reg == WB_WRITE) && reserved_slot;
 
   always @(*) begin
     wb_state_next = wb_state_reg;
@@ -128,7 +137,7 @@ module kuf_syndrome_buffer (
         end
       end
       WB_READ: begin
-        if (slot_idle) begin
+        if (reserved_slot) begin
           wb_state_next = WB_CAPTURE;
         end
       end
@@ -136,7 +145,7 @@ module kuf_syndrome_buffer (
         wb_state_next = WB_WRITE;
       end
       WB_WRITE: begin
-        if (slot_idle) begin
+        if (reserved_slot) begin
           wb_state_next = WB_DONE;
         end
       end
