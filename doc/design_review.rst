@@ -25,7 +25,7 @@ kept by their units, and their results are not recorded in this table.
    7, "The tile area target was eased by excluding the read multiplexer and write decode, over 1,000 cells together.", target at risk, "Only the storage elements are excluded. One pipeline read port, parallel column reads and a clock gate per layer.", "make tile-area in CI: 1,482 cells at the interior tile, under 1,500. make tile-area-sweep: 48 of the 144 positions come to 1,501 to 1,536 cells, listed as a known issue."
    8, "W = 0 or W = 1 is accepted and the commit pointer never moves.", hang, "W must be even and 2 to 34, and other sets are refused with BAD_CONFIG.", "test-top-config (every refused configuration, passes)."
    9, "Reset keeps the previous-round reference and the frames, so after a reset in mid-traffic the first events and frames come from before it.", wrong result, "Per-stream valid bits, cleared by reset, make them read as zero until written.", "test-top-reset (reset in mid-decode and mid-packet, an AXI4-Lite read and a packet in the first cycle after reset, new runs compared with a fresh model, pass)."
-   10, "The buffer schedule has no slot for the commit write-back, so a row write or the write-back is lost when a load takes every loader slot.", lost data, "The write-back takes slots that ingest and the loader leave idle, and is done before the next load of that stream and basis.", "test-top-corners and test-top-overflow (measurement errors across the commit line, write-back cover point hit), test-top-traffic (four streams with erasure), all pass."
+   10, "The buffer schedule has no slot for the commit write-back, so a row write or the write-back is lost when a load takes every loader slot.", lost data, "The write-back owns one cycle in four of the buffer's fixed schedule, which ingest uses while no write-back waits, so it is done within 9 cycles of its request and before the next load of that stream and basis.", "test-top-writeback-full-rate (back-to-back input on four streams at distance 9 with erasure while windows load and commit, then distance 11 without erasure, the 9-cycle bound asserted by the buffer checker), test-top-corners and test-top-overflow (measurement errors across the commit line, write-back cover point hit), test-top-traffic (four streams with erasure), all pass."
    11, "Layers at or above the window length are never loaded, and a scan that sees their power-up bits sends a token to a real root.", wrong result, "Column scans are masked to the loaded layers.", "Every top-level test starts from a random initial state of all registers and memories without reset (passes). test-array starts the layer store of a 12-layer array from random values and loads windows shorter than the store (passes)."
    12, "A queued window loads before the previous window of its stream and basis has written back its first buffer layer. With d = 3, W = 6 and the output held, window n commits a time edge from round 2 to round 3, and window n+1, already ready, reads round 3 before the toggle lands.", wrong result, "LOAD of a stream and basis waits until the previous window of that stream and basis has written back, whatever the time between them.", "test-top-review-writeback (backlog behind a held output with measurement errors on the commit line, bit-exact, passes)."
    13, "A configuration change is split: distance waits for the end of the run, while window size and noise model apply at once, so the rest of a d = 17 run is decoded with two-layer windows and no time edges.", wrong result, "A set that changes a format field waits whole for the format switch, and every window is decoded under the epoch of its first round, which holds the whole set.", "test-top-review-config (a new set written in mid-run, the old run finishes under its old settings, bit-exact, passes)."

@@ -413,9 +413,10 @@ place.
 Syndrome buffer
 ---------------
 
-``kuf_syndrome_buffer`` wraps the RAM. Even cycles are ingest slots and odd
-cycles loader slots; the write-back read-modify-write takes slots that their
-owner leaves idle.
+``kuf_syndrome_buffer`` wraps the RAM and shares its one port on a fixed
+schedule of four cycles. Odd cycles belong to the loader, cycle 0 to ingest
+and cycle 2 to the write-back read-modify-write. Ingest also gets cycle 2
+whenever no write-back needs it.
 
 .. csv-table::
    :header: Signals, Meaning
@@ -425,31 +426,47 @@ owner leaves idle.
    "wb_valid, wb_ready, wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle[TILES]", one request per committed window; toggles in tile order for the basis section of the round in wb_slot; wb_none means no write is needed (final window or empty mask)
    "wb_done, wb_done_stream, wb_done_basis", write-back complete (pulse)
 
-The slot phase starts at 0 (an ingest slot) in the first cycle after reset
-and toggles every cycle, so ``bw_ready`` is high in even cycles and
-``br_ready`` in odd cycles, both whatever the valid signals do. Both are low
-in reset. ``wb_slot`` is ``ROUND_SLOT_W`` wide and ``wb_basis`` and
-``wb_done_basis`` are ``BASIS_W`` wide.
+.. csv-table::
+   :header: Cycle of the frame, Owner, Ready
+   :widths: 15, 30, 55
 
-A write-back request is taken when the unit is idle (``wb_ready`` high), one
-at a time. The row is ``64 * wb_stream + wb_slot`` for small codes and
-``4 * wb_slot`` plus row 0 (X) or row 1 (Z) for large codes. Toggle ``t``
-lands on bit ``t`` of a large row, or on bit ``4r + m`` of the basis section
-of a small row for tile ``t = 8r + m``. Toggles of tiles outside rows 0..9
-and slots 0..3 are ignored for small codes. We read the row in the first
-slot its owner leaves idle, fold the toggles in during the next cycle, write
-the row back in the next idle slot and pulse ``wb_done`` in the cycle after
-the write. With idle slots available that is four cycles after the request
-is taken. A request with ``wb_none`` set touches no row and pulses
-``wb_done`` in the cycle after it is taken.
+   0, ingest, ``bw_ready`` high
+   "1, 3", loader, ``br_ready`` high
+   2, write-back, "``bw_ready`` high unless the write-back is waiting for its read or its write"
+
+The frame counter starts at 0 in the first cycle after reset and counts
+every cycle. Both ready signals come from the counter and the write-back
+state only, never from a valid signal, and both are low in reset.
+``wb_slot`` is ``ROUND_SLOT_W`` wide and ``wb_basis`` and ``wb_done_basis``
+are ``BASIS_W`` wide.
+
+A write-back request is taken when no other write-back is under way
+(``wb_ready`` high), one at a time. The row is ``64 * wb_stream + wb_slot``
+for small codes and ``4 * wb_slot`` plus row 0 (X) or row 1 (Z) for large
+codes. Toggle ``t`` lands on bit ``t`` of a large row, or on bit ``4r + m``
+of the basis section of a small row for tile ``t = 8r + m``. Toggles of tiles
+outside rows 0..9 and slots 0..3 are ignored for small codes. We read the row
+in the next cycle 2, fold the toggles in during the cycle after, write the
+row back in the following cycle 2 and pulse ``wb_done`` in the cycle after
+the write. ``wb_done`` therefore comes 6 to 9 cycles after the request is
+taken, whatever ingest and the loader do. A request with ``wb_none`` set
+touches no row and pulses ``wb_done`` in the cycle after it is taken. The
+buffer checker asserts the bound of 9 cycles, the slot owners and the order
+of the read and the write.
+
+The reserved cycle costs the loader nothing, because it keeps every odd
+cycle, so a layer still takes two cycles, and four for a large code with
+erasure. Ingest loses at most two of its write cycles per write-back and
+keeps one in every four cycles. For example a distance-9 round is one row
+from four input beats, so back-to-back packets never wait for the buffer.
+A large code without erasure wants a write in every even cycle at the full
+input rate, and each write-back delays it by at most four cycles.
 
 A loader read of a row whose write-back is under way returns the row before
 or after the toggles, and the window manager avoids it by waiting for
-``wb_done``. The write-back has no reserved slot, so it waits while ingest
-writes in every even cycle and the loader reads in every odd cycle. At the
-input rates of the requirements ingest writes at most four rows per round.
-``test-ingest`` keeps the loader reading in every odd cycle and checks that
-write-backs still complete through the idle ingest slots.
+``wb_done``. ``test-ingest`` keeps the loader reading in every odd cycle,
+with ingest also writing four large rows per round in every free even cycle
+in one scenario, and checks that every write-back completes within 9 cycles.
 
 Ingest
 ------
@@ -603,9 +620,11 @@ every cycle. A 34-bit written flag per layer, cleared at window start, stands
 in for clearing the RAM. The time edges that end on the first buffer layer
 are collected as a 144-bit toggle mask in tile order. The end beat carries no
 edge. It sends the write-back request and starts the readout, which reads the
-commit layers in round order, updates the frame and the observable, and holds
-one record until the output takes it. The next window starts once the last
-record and the write-back request have been taken.
+commit layers in round order and offers one record per layer. The record's
+mask stays on the RAM output while it waits, the frame and the observable
+are updated in the cycle the output takes it, and the next layer is read in
+that same cycle. The next window starts once the last record and the
+write-back request have been taken.
 
 An edge is given as the vertex (layer, tile) and the port seen from it. A
 down edge at layer ``l`` is the up edge of layer ``l - 1``. The data qubit of
@@ -644,10 +663,16 @@ the kept spatial edges on the support counted while the edges arrive.
 Correction output
 -----------------
 
-``kuf_output`` turns the held record into AXI4-Stream beats through one
-output register and takes the record when its last beat is loaded. TID is
-the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit 1 the record kind
-(0 mask, 1 logical). ``m_axis_tvalid`` is low while reset is asserted.
+``kuf_output`` turns the offered record into AXI4-Stream beats, one beat per
+cycle, and takes the record with its last beat. The commit unit offers the
+next record in the following cycle, so the records of a window leave back to
+back while ``m_axis_tready`` is high. A skid register behind the output
+register takes the beat of a cycle in which the port is held, and the record
+side stops only while the skid register is full. That keeps
+``m_axis_tready`` out of the record handshake and out of the commit unit's
+RAM read. TID is the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit
+1 the record kind (0 mask, 1 logical). ``m_axis_tvalid`` is low while reset
+is asserted.
 
 .. csv-table::
    :header: Record, Beat, Bits, Content
@@ -662,6 +687,14 @@ the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit 1 the record kind
 TLAST is set on the last beat of each record and every other bit is zero. For
 example a distance-9 mask record is three beats: the header and 81 mask bits
 in two beats.
+
+With ``m_axis_tready`` held high, ``make test-commit`` measures exactly one
+cycle per beat over every window of its full-rate phases, so a distance-17
+window that commits 17 rounds leaves in 102 cycles (six per record) and a
+logical window in one cycle per record. Between windows the output waits for the commit unit, which takes the next
+window's edges before its first record. The output checker asserts that a
+record offered while ``m_axis_tready`` is high gives a valid beat in the next
+cycle.
 
 Register block
 --------------

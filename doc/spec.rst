@@ -316,6 +316,23 @@ the same stream and basis has written its buffer layer back, whatever the
 time between the two windows. The rounds of the committed older half are
 freed after the last basis has written back.
 
+Syndrome buffer
+---------------
+
+The detection events that a window toggles are written back to the buffer at
+most 9 cycles after the buffer takes the commit unit's write-back request,
+whatever the input and the window loads are doing. The buffer takes a request
+whenever no other write-back is under way.
+
+Output
+------
+
+Records leave in the order they are committed, one beat per cycle while
+``m_axis_tready`` is high. The records of one window follow each other with
+no idle cycle, so a window that commits ``C`` rounds at distance ``d`` takes
+``C * (1 + ceil(d * d / 64))`` cycles in full-mask form and ``C`` cycles in
+logical form.
+
 Input
 -----
 

@@ -24,8 +24,8 @@ Unit tests
    test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34"
    test-array-slices3, tile array, "the same seeds as test-array with three retiming slices per link"
    test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
-   test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure"
-   test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs"
+   test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure, one beat per cycle over every window with ``m_axis_tready`` held high"
+   test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound"
    test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
    test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service"
 
@@ -65,6 +65,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-review-config, review_config.txt, "second review case 13 and a mode change while another stream drains"
    test-top-review-stagger, review_stagger.txt, "second review case 14"
    test-top-review-frames, review_frames.txt, "second review case 15"
+   test-top-writeback-full-rate, writeback_full_rate.txt, "back-to-back packets on four streams at distance 9 with erasure while windows load and commit (mask, then logical output, then output backpressure p = 0.4), then one stream at distance 11 without erasure, whose rows want every ingest cycle; the buffer checker asserts the write-back bound on every write-back"
    test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"
 
 Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
