@@ -691,10 +691,10 @@ in two beats.
 With ``m_axis_tready`` held high, ``make test-commit`` measures exactly one
 cycle per beat over every window of its full-rate phases, so a distance-17
 window that commits 17 rounds leaves in 102 cycles (six per record) and a
-logical window in one cycle per record. Between windows the output waits for the commit unit, which takes the next
-window's edges before its first record. The output checker asserts that a
-record offered while ``m_axis_tready`` is high gives a valid beat in the next
-cycle.
+logical window in one cycle per record. Between windows the output waits
+for the commit unit, which takes the next window's edges before its first
+record. The output checker asserts that a record offered while
+``m_axis_tready`` is high gives a valid beat in the next cycle.
 
 Register block
 --------------

@@ -329,9 +329,9 @@ Output
 
 Records leave in the order they are committed, one beat per cycle while
 ``m_axis_tready`` is high. The records of one window follow each other with
-no idle cycle, so a window that commits ``C`` rounds at distance ``d`` takes
-``C * (1 + ceil(d * d / 64))`` cycles in full-mask form and ``C`` cycles in
-logical form.
+no idle cycle, so the beats of a window that commits ``C`` rounds at
+distance ``d`` take ``C * (1 + ceil(d * d / 64))`` cycles from the first to
+the last in full-mask form and ``C`` cycles in logical form.
 
 Input
 -----
