@@ -633,8 +633,17 @@ module kuf_commit (
   always @(posedge clk) begin
     if (read_issue) begin
       rec_written_reg <= read_written;
-      rec_seq_reg <= win_first_seq_reg + {{(SEQ_W - LAYER_W) {1'b0}}, read_next_reg};
       rec_flip_reg <= |(layer_flip_reg & read_next_bit);
+    end
+  end
+
+  // Records leave in round order, so the sequence number counts up from the
+  // window's first round instead of adding the layer in the read cycle.
+  always @(posedge clk) begin
+    if (window_start) begin
+      rec_seq_reg <= head_first_seq;
+    end else if (rec_fire) begin
+      rec_seq_reg <= rec_seq_reg + 1'b1;
     end
   end
 
