@@ -127,3 +127,10 @@ LINT_TOP_kuf_top_d5 := kuf_top
 LINT_LIST_kuf_top_d5 := kuf_top
 LINT_PARAMS_kuf_top_d5 := $(addprefix -G,$(HARNESS_D5_SIZE))
 LINT_WAIVERS_kuf_top_d5 := dv/harness/lint_d5.vlt
+
+# Write-back bound and output rate with ingest at full rate
+.PHONY: test-top-writeback-full-rate
+test-top-writeback-full-rate: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/writeback_full_rate.txt
+
+TEST_TARGETS += test-top-writeback-full-rate
