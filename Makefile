@@ -14,6 +14,7 @@ LINT_BUILDS :=
 TEST_TARGETS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
+-include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include tools/tools.mk
 

@@ -14,6 +14,9 @@
 #include "Vkuf_tile_array.h"
 #include "kuf_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 // The array's parameters live in its own class when a checker is bound to
 // it, and in the root class when the simulator inlines it.
@@ -909,5 +912,8 @@ int main(int argc, char** argv) {
                 bench.known_busy(), bench.busy_missing_, bench.busy_extra_);
   }
   std::printf("%d passed, %d failed\n", cases_run - cases_failed, cases_failed);
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   return cases_failed == 0 ? 0 : 1;
 }

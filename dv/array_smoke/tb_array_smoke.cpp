@@ -12,6 +12,9 @@
 #include "Vkuf_tile_array.h"
 #include "Vkuf_tile_array_kuf_tile_array.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using Array = Vkuf_tile_array_kuf_tile_array;
 
@@ -457,6 +460,9 @@ int main(int argc, char** argv) {
   scenario_column(bench);
   scenario_layers(bench);
   bench.top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   if (failures) {
     std::printf("array smoke %dx%dx%d: %d failures\n", ROWS, SLOTS, LAYERS, failures);
     return 1;

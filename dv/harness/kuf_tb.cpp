@@ -8,6 +8,9 @@
 #include "Vkuf_top.h"
 #include "kuf_regs.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -170,6 +173,10 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
 
 Harness::~Harness() {
   if (top_) top_->final();
+#if VM_COVERAGE
+  // One file per case, named by +verilator+coverage+file+
+  if (top_) context_->coveragep()->write();
+#endif
 }
 
 void Harness::new_model(const kuf::Config& config) {

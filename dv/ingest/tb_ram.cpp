@@ -1,6 +1,9 @@
 // RAM wrapper testbench: three shapes against a plain reference memory
 #include "Vkuf_ram_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include <cstdint>
 #include <cstdio>
@@ -120,6 +123,9 @@ int main(int argc, char** argv) {
     top->eval();
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   if (failures) {
     std::printf("test-ram %s seed %u: FAILED (%d failures)\n", label, seed, failures);
     return 1;

@@ -1,6 +1,9 @@
 // Tile testbench: a small grid of tiles checked against the decode rules of the specification
 #include "Vtile_grid_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include <cstdint>
 #include <cstdio>
@@ -268,6 +271,10 @@ class Bench {
   }
   ~Bench() {
     top->final();
+#if VM_COVERAGE
+    static int coverage_files = 0;
+    context->coveragep()->write("coverage_tile_" + std::to_string(coverage_files++) + ".dat");
+#endif
     delete top;
     delete context;
   }

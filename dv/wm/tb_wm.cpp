@@ -1,6 +1,9 @@
 // Window manager testbench with behavioural ingest, buffer, array, peeling engine and commit
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cstdint>
 #include <cstdio>
@@ -104,6 +107,13 @@ class Bench {
   ~Bench() {
     if (owned_) {
       dut_->final();
+#if VM_COVERAGE
+      // The context keeps pointers into the model, so they go before it does
+      static int coverage_files = 0;
+      VerilatedCovContext* coverage = Verilated::defaultContextp()->coveragep();
+      coverage->write("coverage_wm_" + std::to_string(coverage_files++) + ".dat");
+      coverage->clear();
+#endif
       delete dut_;
     }
   }
