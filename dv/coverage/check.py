@@ -153,12 +153,20 @@ def read_exclusions(path):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = line.rstrip("\n").split("\t")
-            if len(fields) != 4 or not fields[3].strip():
-                raise CoverageError("%s:%d needs file, line, type and a reason" % (path, number))
+            if len(fields) != 5 or not fields[4].strip():
+                raise CoverageError("%s:%d needs file, line, type, source text and a reason" %
+                                    (path, number))
             if fields[2] not in ("line", "branch"):
                 raise CoverageError("%s:%d type must be line or branch" % (path, number))
-            exclusions.append({"file": fields[0], "line": int(fields[1]), "type": fields[2],
-                               "reason": fields[3].strip(), "where": "%s:%d" % (path, number),
+            # The source text pins the entry, so an edit above it cannot move it
+            with open(os.path.join(ROOT, fields[0]), encoding="utf-8") as source:
+                text = source.read().splitlines()
+            line_number = int(fields[1])
+            if line_number > len(text) or text[line_number - 1].strip() != fields[3].strip():
+                raise CoverageError("%s:%d: %s:%s no longer reads %r" %
+                                    (path, number, fields[0], fields[1], fields[3].strip()))
+            exclusions.append({"file": fields[0], "line": line_number, "type": fields[2],
+                               "reason": fields[4].strip(), "where": "%s:%d" % (path, number),
                                "points": 0})
     return exclusions
 
@@ -305,7 +313,9 @@ def main():
         failures.append("%d cover points were never hit" % len(never))
 
     shown = lines[:lines.index("Points never hit: %d" % len(missed)) + 1]
-    print("\n".join(shown))
+    print("\n".join(shown + ["  " + item for item in missed[:40]]))
+    if len(missed) > 40:
+        print("  and %d more" % (len(missed) - 40))
     print("full list of points never hit in %s, annotated sources in %s" %
           (report, os.path.join(args.out, "annotated")))
     for failure in failures:

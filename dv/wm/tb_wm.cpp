@@ -1211,6 +1211,19 @@ int run_default_period(uint32_t seed) {
   return bench.run();
 }
 
+int run_short_period(uint32_t seed, uint32_t period) {
+  // ROUND_PERIOD 1, and 0, which behaves as 1: the round timer ends a round every cycle
+  Bench bench(seed, "period" + std::to_string(period));
+  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
+  bench.run_epochs = {0};
+  bench.streams = 2;
+  bench.round_period = period;
+  bench.rounds_per_stream = 40;
+  bench.max_run = 20;
+  bench.mark_rate = 0;
+  return bench.run();
+}
+
 int run_reset(uint32_t seed) {
   // Reset in mid-traffic, then a new run with a notice in the first cycle after reset
   Bench first(seed, "before_reset");
@@ -1248,6 +1261,8 @@ int main(int argc, char** argv) {
   errors += run_reset(600);
   errors += run_tokens(300);
   errors += run_default_period(400);
+  errors += run_short_period(410, 1);
+  errors += run_short_period(420, 0);
   if (errors != 0) {
     std::printf("test-wm: FAILED with %d errors\n", errors);
     return 1;
