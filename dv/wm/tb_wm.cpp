@@ -127,6 +127,7 @@ class Bench {
   uint32_t round_period = 37;
   double notice_rate = 0.3;
   double mark_rate = 0.01;
+  double mark_with_notice_rate = 0;  // end mark of the same stream with a notice
   int max_run = 80;
   int max_grow = 3;
   int max_activity = 20;
@@ -492,6 +493,15 @@ class Bench {
         }
         bool eor = (--run_left_[s] <= 0) || produced_[s] + 1 >= rounds_per_stream;
         make_round(s, eor);
+        if (!eor && uniform() < mark_with_notice_rate) {
+          // A dropped final packet of the same stream in the same cycle ends the run on the new round
+          Round& newest = rounds_[s][noticed_[s] - 1];
+          newest.eor = true;
+          newest.eor_by_mark = true;
+          run_open_[s] = false;
+          dut_->eor_mark_valid = 1;
+          dut_->eor_mark_stream = s;
+        }
         return;
       }
     }
@@ -1211,6 +1221,20 @@ int run_default_period(uint32_t seed) {
   return bench.run();
 }
 
+int run_mark_with_notice(uint32_t seed) {
+  // End marks in the same cycle as a notice of the same stream, and on their own
+  Bench bench(seed, "mark_with_notice");
+  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
+  bench.epochs[1] = {7, 8, kBasisX, false, true, false};
+  bench.run_epochs = {0, 1};
+  bench.streams = 3;
+  bench.rounds_per_stream = 120;
+  bench.max_run = 30;
+  bench.mark_rate = 0.01;
+  bench.mark_with_notice_rate = 0.1;
+  return bench.run();
+}
+
 int run_short_period(uint32_t seed, uint32_t period) {
   // ROUND_PERIOD 1, and 0, which behaves as 1: the round timer ends a round every cycle
   Bench bench(seed, "period" + std::to_string(period));
@@ -1263,6 +1287,7 @@ int main(int argc, char** argv) {
   errors += run_default_period(400);
   errors += run_short_period(410, 1);
   errors += run_short_period(420, 0);
+  errors += run_mark_with_notice(430);
   if (errors != 0) {
     std::printf("test-wm: FAILED with %d errors\n", errors);
     return 1;
