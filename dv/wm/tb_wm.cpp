@@ -128,6 +128,8 @@ class Bench {
   double notice_rate = 0.3;
   double mark_rate = 0.01;
   double mark_with_notice_rate = 0;  // end mark of the same stream with a notice
+  uint64_t quiet_from = 0;           // no notice or mark for quiet_cycles from this cycle
+  uint64_t quiet_cycles = 0;
   int max_run = 80;
   int max_grow = 3;
   int max_activity = 20;
@@ -480,6 +482,7 @@ class Bench {
   void drive_ingest() {
     dut_->rnd_valid = 0;
     dut_->eor_mark_valid = 0;
+    if (cycle_ >= quiet_from && cycle_ < quiet_from + quiet_cycles) return;
     bool forced = force_notice_;
     force_notice_ = false;
     int together = start_together && cycle_ < (uint64_t)streams ? (int)cycle_ : -1;
@@ -1235,6 +1238,22 @@ int run_mark_with_notice(uint32_t seed) {
   return bench.run();
 }
 
+int run_long_quiet(uint32_t seed) {
+  // No input for 1.1 million cycles between windows, past the range of the
+  // decode-length count; the windows after it must report their own length
+  Bench bench(seed, "long_quiet");
+  bench.epochs[0] = {3, 2, kBasisX, false, false, false};
+  bench.run_epochs = {0};
+  bench.streams = 1;
+  bench.rounds_per_stream = 30;
+  bench.max_run = 10;
+  bench.mark_rate = 0;
+  bench.quiet_from = 2000;
+  bench.quiet_cycles = 1100000;
+  bench.cycle_limit = 3000000;
+  return bench.run();
+}
+
 int run_short_period(uint32_t seed, uint32_t period) {
   // ROUND_PERIOD 1, and 0, which behaves as 1: the round timer ends a round every cycle
   Bench bench(seed, "period" + std::to_string(period));
@@ -1288,6 +1307,7 @@ int main(int argc, char** argv) {
   errors += run_short_period(410, 1);
   errors += run_short_period(420, 0);
   errors += run_mark_with_notice(430);
+  errors += run_long_quiet(440);
   if (errors != 0) {
     std::printf("test-wm: FAILED with %d errors\n", errors);
     return 1;
