@@ -62,6 +62,19 @@ def read_points(path):
     return points
 
 
+def check_file(path):
+    """The merge skips lines it cannot read, so every input is checked first."""
+    with open(path, encoding="utf-8", errors="strict") as data:
+        lines = data.read().splitlines()
+    if not lines or lines[0] != HEADER:
+        raise CoverageError("%s does not start with %r" % (path, HEADER))
+    if len(lines) < 2:
+        raise CoverageError("%s holds no coverage points" % path)
+    for number, line in enumerate(lines[1:], start=2):
+        if not POINT.match(line):
+            raise CoverageError("%s:%d cannot be parsed: %r" % (path, number, line[:120]))
+
+
 def run_tool(arguments, log):
     result = subprocess.run(arguments, capture_output=True, text=True, check=False)
     with open(log, "w", encoding="utf-8") as out:
@@ -198,6 +211,8 @@ def main():
         found = sorted(glob.glob(os.path.join(folder, "*.dat")))
         if not found:
             raise CoverageError("%s holds no coverage file" % folder)
+        for path in found:
+            check_file(path)
         files += found
 
     # Merge, then annotate for reading
