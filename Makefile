@@ -27,6 +27,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) tile-area
+	$(MAKE) coverage
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 

@@ -1247,8 +1247,9 @@ int run_long_quiet(uint32_t seed) {
   bench.streams = 1;
   bench.rounds_per_stream = 30;
   bench.max_run = 10;
+  bench.notice_rate = 0.02;
   bench.mark_rate = 0;
-  bench.quiet_from = 2000;
+  bench.quiet_from = 400;
   bench.quiet_cycles = 1100000;
   bench.cycle_limit = 3000000;
   return bench.run();
