@@ -312,6 +312,8 @@ def main():
     lines += ["", "Cover points: %d harness points required, %d checker cover properties" %
               (len(required), len(user))]
     lines += ["  harness %s=%d" % (name, counts[name]) for name in required]
+    lines += ["  checker %s:%d %s=%d" % (key[0], key[1], key[4], count)
+              for key, count in sorted(user.items())]
     lines += ["", "Cover points never hit"] + (["  " + item for item in never] or ["  none"])
     lines += ["", "Points never hit: %d" % len(missed)] + ["  " + item for item in missed]
     report = os.path.join(args.out, "summary.txt")
