@@ -14,6 +14,7 @@ LINT_BUILDS :=
 TEST_TARGETS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
+-include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include tools/tools.mk
 
@@ -26,6 +27,8 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) tile-area
+	$(MAKE) coverage
+	$(MAKE) formal
 	$(MAKE) mutants
 
 lint: $(addprefix lint-,$(LINT_BUILDS))

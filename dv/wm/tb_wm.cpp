@@ -1,6 +1,9 @@
 // Window manager testbench with behavioural ingest, buffer, array, peeling engine and commit
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cstdint>
 #include <cstdio>
@@ -104,6 +107,13 @@ class Bench {
   ~Bench() {
     if (owned_) {
       dut_->final();
+#if VM_COVERAGE
+      // The context keeps pointers into the model, so they go before it does
+      static int coverage_files = 0;
+      VerilatedCovContext* coverage = Verilated::defaultContextp()->coveragep();
+      coverage->write("coverage_wm_" + std::to_string(coverage_files++) + ".dat");
+      coverage->clear();
+#endif
       delete dut_;
     }
   }
@@ -117,6 +127,9 @@ class Bench {
   uint32_t round_period = 37;
   double notice_rate = 0.3;
   double mark_rate = 0.01;
+  double mark_with_notice_rate = 0;  // end mark of the same stream with a notice
+  uint64_t quiet_from = 0;           // no notice or mark for quiet_cycles from this cycle
+  uint64_t quiet_cycles = 0;
   int max_run = 80;
   int max_grow = 3;
   int max_activity = 20;
@@ -469,6 +482,7 @@ class Bench {
   void drive_ingest() {
     dut_->rnd_valid = 0;
     dut_->eor_mark_valid = 0;
+    if (cycle_ >= quiet_from && cycle_ < quiet_from + quiet_cycles) return;
     bool forced = force_notice_;
     force_notice_ = false;
     int together = start_together && cycle_ < (uint64_t)streams ? (int)cycle_ : -1;
@@ -482,6 +496,15 @@ class Bench {
         }
         bool eor = (--run_left_[s] <= 0) || produced_[s] + 1 >= rounds_per_stream;
         make_round(s, eor);
+        if (!eor && uniform() < mark_with_notice_rate) {
+          // A dropped final packet of the same stream in the same cycle ends the run on the new round
+          Round& newest = rounds_[s][noticed_[s] - 1];
+          newest.eor = true;
+          newest.eor_by_mark = true;
+          run_open_[s] = false;
+          dut_->eor_mark_valid = 1;
+          dut_->eor_mark_stream = s;
+        }
         return;
       }
     }
@@ -1201,6 +1224,50 @@ int run_default_period(uint32_t seed) {
   return bench.run();
 }
 
+int run_mark_with_notice(uint32_t seed) {
+  // End marks in the same cycle as a notice of the same stream, and on their own
+  Bench bench(seed, "mark_with_notice");
+  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
+  bench.epochs[1] = {7, 8, kBasisX, false, true, false};
+  bench.run_epochs = {0, 1};
+  bench.streams = 3;
+  bench.rounds_per_stream = 120;
+  bench.max_run = 30;
+  bench.mark_rate = 0.01;
+  bench.mark_with_notice_rate = 0.1;
+  return bench.run();
+}
+
+int run_long_quiet(uint32_t seed) {
+  // No input for 1.1 million cycles between windows, past the range of the
+  // decode-length count; the windows after it must report their own length
+  Bench bench(seed, "long_quiet");
+  bench.epochs[0] = {3, 2, kBasisX, false, false, false};
+  bench.run_epochs = {0};
+  bench.streams = 1;
+  bench.rounds_per_stream = 30;
+  bench.max_run = 10;
+  bench.notice_rate = 0.02;
+  bench.mark_rate = 0;
+  bench.quiet_from = 400;
+  bench.quiet_cycles = 1100000;
+  bench.cycle_limit = 3000000;
+  return bench.run();
+}
+
+int run_short_period(uint32_t seed, uint32_t period) {
+  // ROUND_PERIOD 1, and 0, which behaves as 1: the round timer ends a round every cycle
+  Bench bench(seed, "period" + std::to_string(period));
+  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
+  bench.run_epochs = {0};
+  bench.streams = 2;
+  bench.round_period = period;
+  bench.rounds_per_stream = 40;
+  bench.max_run = 20;
+  bench.mark_rate = 0;
+  return bench.run();
+}
+
 int run_reset(uint32_t seed) {
   // Reset in mid-traffic, then a new run with a notice in the first cycle after reset
   Bench first(seed, "before_reset");
@@ -1238,6 +1305,10 @@ int main(int argc, char** argv) {
   errors += run_reset(600);
   errors += run_tokens(300);
   errors += run_default_period(400);
+  errors += run_short_period(410, 1);
+  errors += run_short_period(420, 0);
+  errors += run_mark_with_notice(430);
+  errors += run_long_quiet(440);
   if (errors != 0) {
     std::printf("test-wm: FAILED with %d errors\n", errors);
     return 1;
