@@ -44,8 +44,3 @@ clean:
 .PHONY: tile-area
 tile-area:
 	syn/tile_area.sh $(BUILD)/tile_area
-
-# The same count at all 144 array positions
-.PHONY: tile-area-sweep
-tile-area-sweep:
-	syn/tile_area_sweep.sh $(BUILD)/tile_area_sweep

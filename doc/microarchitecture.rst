@@ -119,6 +119,37 @@ delay and runs through a plain pipeline. Each tile takes the erasure bits of
 its four spatial ports from the array data positions given in "Conventions
 fixed here", and a port outside the image reads zero.
 
+Every tile is the same netlist, so whatever depends on its position reaches
+it on pins. The decoder ``kuf_tile_decode`` works these out once per row and
+once per plaquette column and registers them, so each decoder flop drives one
+row of ``SLOTS`` tiles or one column of ``ROWS / 2`` tiles. The role flags
+compare the row ``r`` and the column ``c = 2 * slot + 1 + (r even)`` with the
+configured distance ``d`` and follow ``cfg_distance`` one cycle after it
+changes. The distance is held from LOAD to the end of PEEL and a LOAD takes
+``CMD_DEPTH`` cycles (at least one) to reach a tile, so the flags are always
+settled before a tile uses them.
+
+.. csv-table::
+   :header: Decoder output, Per, Set when
+
+   row_code, row, ``r <= d``
+   row_north, row, ``1 <= r <= d`` (the north data row exists)
+   row_south, row, ``r <= d - 1`` (the south data row exists)
+   column_code, column, ``c <= d - 1``
+   column_west, column, ``c >= 2`` (the west far end lies inside the code)
+   column_east, column, ``c <= d - 2`` (the east far end lies inside the code)
+   acc_row, row, ``acc_tile`` lies in ``[r * SLOTS, (r + 1) * SLOTS)``
+   acc_slot, slot, ``acc_tile - r * SLOTS`` equals the slot
+
+The access selects travel ``CMD_DEPTH`` registers like the access fields of
+the command tree. The first register holds the row select, so the slot
+subtraction starts from a register, and the remaining ones only delay. The
+array gives each tile the row selects of its own row and the rows above and
+below, and the slot selects of its own slot and its west and east far slots
+(``slot - 1 + (r even)`` and ``slot + (r even)``). Rows and slots past the edge
+of the array read zero. ``make synth-array`` times the decoder together with
+the rest of the array.
+
 .. csv-table::
    :header: Localparam, Full array, 3x3x4, Meaning
 
@@ -204,11 +235,41 @@ not vacuous.
 Tile
 ----
 
-``kuf_tile`` has parameters ``ROW``, ``SLOT``, ``ROWS``, ``SLOTS`` and
-``LAYERS``. It takes the broadcast signals above after the command tree
-(``cfg_*``, ``cmd_*``, ``load_valid``, ``load_layer``, its own ``load_defect``
-bit, ``load_erasure[3:0]`` for its four spatial ports, ``acc_*``) and the
-``min_mode`` bit.
+``kuf_tile`` has the size parameters ``LAYERS`` and ``TILES`` and no
+position parameter, so one netlist serves every position of the array. It
+takes the broadcast signals above after the command tree (``cfg_layers``,
+``cfg_commit_layers``, ``cfg_final``, ``cfg_time_edges``, ``cmd_*``,
+``load_valid``, ``load_layer``, its own ``load_defect`` bit,
+``load_erasure[3:0]`` for its four spatial ports, ``acc_valid``, ``acc_op``,
+``acc_layer``) and the ``min_mode`` bit, and its position pins from the
+decoder of the array.
+
+.. csv-table::
+   :header: Position pin, Width, Meaning
+
+   id_base, TILE_W, own ID of layer 0 (``1 + r * SLOTS + slot``)
+   row_code, 1, decoder flag of the tile's row
+   row_north, 1, decoder flag of the tile's row
+   row_south, 1, decoder flag of the tile's row
+   column_code, 1, decoder flag of the tile's plaquette column
+   column_west, 1, decoder flag of the tile's plaquette column
+   column_east, 1, decoder flag of the tile's plaquette column
+   acc_row_north, 1, access row select of the row above
+   acc_row_own, 1, access row select of the tile's row
+   acc_row_south, 1, access row select of the row below
+   acc_slot_west, 1, access slot select of the west far slot
+   acc_slot_own, 1, access slot select of the tile's slot
+   acc_slot_east, 1, access slot select of the east far slot
+
+The tile is inside the code when ``row_code`` and ``column_code`` are both
+set, and otherwise all six of its ports are off. Inside the code a north
+port exists when ``row_north`` is set and a south port when ``row_south`` is
+set. An existing port is a neighbour port when the flag of its side
+(``column_west`` or ``column_east``) is set and a boundary port otherwise, so
+rows never end an edge on the boundary. The tile is the access target when
+its own row and slot selects are set, and it faces the target through port
+``p`` when the row select above (north ports) or below (south ports) and the
+slot select on the side of ``p`` are set.
 
 .. csv-table::
    :header: Port, Dir, Width, Meaning
@@ -234,7 +295,10 @@ bit, ``load_erasure[3:0]`` for its four spatial ports, ``acc_*``) and the
    cpl_odd, out, 1, tile holds an odd root
 
 The response signals are registered and zero when the tile contributes
-nothing, so the response tree is a plain OR. The time-edge entries of
+nothing, so the response tree is a plain OR. The spatial role bits of the
+target and its far boundary halves are static between LOAD and PEEL, so the
+tile forms them after the response register from its role pins and the
+registered word. The time-edge entries of
 ``resp_far_half`` and ``resp_far_visited`` come from the target tile itself.
 
 Link message: layer, kind (ROOT, GROW, ODD), root and the sender's half of
@@ -255,6 +319,13 @@ write sit in the same stage, a job always sees the result of the job before
 it, also on the same layer, and no forwarding path is needed. The busy bits
 are a separate column of plain flops, because the ODD command loads them
 from the parity column and the PEEL command clears them in one cycle.
+``kuf_tile`` holds the layer store and every register, ``kuf_tile_select``
+is the job pick of stage 0 and ``kuf_tile_update`` the read and update of
+stage 1.
+
+``make tile-area`` maps this one netlist with every position pin left as a
+free input and counts its cells less the 816 layer-store flops against the
+limit of 1,500. It reports 1,491 cells.
 
 .. csv-table::
    :header: Priority, Job, Taken when
@@ -286,11 +357,12 @@ rule of the specification. After GROW the busy list holds every odd vertex
 and every vertex that a GROW message reached, a superset of the vertices
 whose edges changed.
 
-Vertex IDs are ``1 + ROWS * SLOTS * layer + ROW * SLOTS + SLOT``, the
-numbering of the conventions at full size. A tile outside the code (row
-above ``d`` or plaquette column above ``d - 1``) has all six ports off. The
-conventions alone would give the tile at column ``d`` a neighbour port
-towards a tile that sees the same data qubit as a boundary port.
+Vertex IDs are ``1 + TILES * layer + r * SLOTS + slot``, the numbering of
+the conventions at full size. The tile adds ``TILES`` times the layer to
+``id_base``. A tile outside the code (row above ``d`` or plaquette column
+above ``d - 1``) has all six ports off. The conventions alone would give the
+tile at column ``d`` a neighbour port towards a tile that sees the same data
+qubit as a boundary port.
 
 The scan and the min leaf share one first-set search. While a growth phase
 (MERGE, ODD or GROW) is current the search alternates between the scan and

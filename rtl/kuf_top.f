@@ -14,11 +14,14 @@ rtl/wm/kuf_window_manager.v
 rtl/array/kuf_link_slice.v
 rtl/array/kuf_tile_link.v
 rtl/array/kuf_boundary_cell.v
+rtl/array/kuf_tile_select.v
+rtl/array/kuf_tile_update.v
 rtl/array/kuf_tile.v
 rtl/array/kuf_cmd_tree.v
 rtl/array/kuf_or_tree.v
 rtl/array/kuf_min_tree.v
 rtl/array/kuf_token_tree.v
+rtl/array/kuf_tile_decode.v
 rtl/array/kuf_tile_array.v
 rtl/peel/kuf_peel_cam.v
 rtl/peel/kuf_peel.v

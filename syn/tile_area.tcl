@@ -22,12 +22,8 @@ foreach kind {SIMPLE AO OA INVBUF} {
 set libargs {}
 foreach lib [concat $comb [list $seq]] { lappend libargs -liberty $lib }
 
-# Interior tile by default; TILE_ROW and TILE_SLOT pick another position
-set row  [expr {[info exists ::env(TILE_ROW)] ? $::env(TILE_ROW) : 3}]
-set slot [expr {[info exists ::env(TILE_SLOT)] ? $::env(TILE_SLOT) : 4}]
 read_liberty -lib $seq
 read_verilog -sv -I$root/rtl/include -DKUF_ASAP7_CELLS {*}$files
-chparam -set ROW $row -set SLOT $slot kuf_tile
 synth -top kuf_tile -flatten
 dfflibmap -liberty $seq
 abc {*}$libargs

@@ -6,22 +6,25 @@ ARRAY_CHECKERS := rtl/checkers/kuf_array_checker.sv \
     $(wildcard rtl/checkers/kuf_link_checker.sv rtl/checkers/kuf_tile_checker.sv)
 ARRAY_MODEL    := dv/model/kuf_window.cpp dv/model/kuf_model.cpp
 
-# CI runs a 10 x 4 x 12 array (distance 9 and below); the sweep runs the
-# full 18 x 8 x 34 array, whose model build takes many minutes.
+# CI runs a 10 x 4 x 12 array (distance 9 and below) and the 6 x 2 x 10
+# array of the distance-5 build (distances 3 and 5); the sweep runs the full
+# 18 x 8 x 34 array, whose model build takes many minutes.
 ARRAY_PARAMS_small := -GROWS=10 -GSLOTS=4 -GLAYERS=12
+ARRAY_PARAMS_d5    := -GROWS=6 -GSLOTS=2 -GLAYERS=10
 ARRAY_PARAMS_full  :=
 
 # Fixed seeds; each run starts the layer store from random values
 ARRAY_SEEDS       := 1 2
 ARRAY_SWEEP_SEEDS := 11 12
 ARRAY_RUN_ARGS    := +cases=30 +max_distance=9 +max_layers=12
+ARRAY_D5_ARGS     := +cases=30 +max_distance=5 +max_layers=10
 ARRAY_SWEEP_ARGS  := +cases=6 +max_distance=17 +max_layers=34
 
 # Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
 # in between, receives parity tokens from unloaded layers.
 ARRAY_NO_PEEL_ARGS := $(ARRAY_RUN_ARGS) +skip_peel
 
-TEST_TARGETS += test-array test-array-slices3
+TEST_TARGETS += test-array test-array-slices3 test-array-d5
 
 # The simulator's model of the array is built once per variant as a library,
 # so a testbench change only recompiles the testbench. It is compiled at -O1
@@ -59,12 +62,16 @@ define array_run
 	done
 endef
 
-.PHONY: test-array test-array-slices3 test-array-sweep test-array-no-peel
+.PHONY: test-array test-array-slices3 test-array-d5 test-array-sweep test-array-no-peel
 test-array: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
 
 test-array-slices3: $(ARRAY_BUILD)/small_s3/Vkuf_tile_array
 	$(call array_run,small_s3,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
+
+test-array-d5: $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_tile_array
+	$(call array_run,d5_s0,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
+	$(call array_run,d5_s3,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
 
 test-array-sweep: $(ARRAY_BUILD)/full_s0/Vkuf_tile_array $(ARRAY_BUILD)/full_s3/Vkuf_tile_array
 	$(call array_run,full_s0,$(ARRAY_SWEEP_SEEDS),$(ARRAY_SWEEP_ARGS))

@@ -68,6 +68,16 @@ module tile_grid_tb #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         localparam TILE = row * SLOTS + slot;
         localparam EVEN = (row % 2 == 0) ? 1 : 0;
+        localparam COLUMN = 2 * slot + 1 + EVEN;
+        localparam [`KUF_TILE_W-1:0] ID_BASE = TILE + 1;
+
+        // Position pins straight from the conventions, without the array's
+        // decoder. Row 0 compares against zero, which lint reports as constant.
+        /* verilator lint_off UNSIGNED */
+        wire [31:0] distance = {27'd0, cfg_distance};
+        wire [31:0] target = {24'd0, acc_tile};
+        wire west_slot_hit = (slot - 1 + EVEN >= 0) && (target % SLOTS == slot - 1 + EVEN);
+        wire east_slot_hit = (slot + EVEN < SLOTS) && (target % SLOTS == slot + EVEN);
 
         for (port = 0; port < LINKS; port = port + 1) begin : g_port
           localparam NEAR = TILE * LINKS + port;
@@ -105,15 +115,18 @@ module tile_grid_tb #(
         end
 
         kuf_tile #(
-            .ROW   (row),
-            .SLOT  (slot),
-            .ROWS  (ROWS),
-            .SLOTS (SLOTS),
-            .LAYERS(LAYERS)
+            .LAYERS(LAYERS),
+            .TILES (TILES)
         ) u_tile (
             .clk               (clk),
             .rst_n             (rst_n),
-            .cfg_distance      (cfg_distance),
+            .id_base           (ID_BASE),
+            .row_code          (row <= distance),
+            .row_north         (row >= 1 && row <= distance),
+            .row_south         (row + 1 <= distance),
+            .column_code       (COLUMN + 1 <= distance),
+            .column_west       (COLUMN >= 2),
+            .column_east       (COLUMN + 2 <= distance),
             .cfg_layers        (cfg_layers),
             .cfg_commit_layers (cfg_commit_layers),
             .cfg_final         (cfg_final),
@@ -127,7 +140,12 @@ module tile_grid_tb #(
             .acc_valid         (acc_valid),
             .acc_op            (acc_op),
             .acc_layer         (acc_layer),
-            .acc_tile          (acc_tile),
+            .acc_row_north     (target / SLOTS == row - 1),
+            .acc_row_own       (target / SLOTS == row),
+            .acc_row_south     (row + 1 < ROWS && target / SLOTS == row + 1),
+            .acc_slot_west     (west_slot_hit),
+            .acc_slot_own      (target % SLOTS == slot),
+            .acc_slot_east     (east_slot_hit),
             .min_mode          (min_mode),
             .lo_req            (lo_req[TILE*LINKS+:LINKS]),
             .lo_data           (lo_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),
@@ -149,6 +167,7 @@ module tile_grid_tb #(
             .cpl_active        (cpl_active[TILE]),
             .cpl_odd           (cpl_odd[TILE])
         );
+        /* verilator lint_on UNSIGNED */
       end
     end
   endgenerate

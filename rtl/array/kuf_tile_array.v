@@ -101,8 +101,7 @@ module kuf_tile_array #(
   localparam V_ACC = 2;
   localparam VALID_W = 3;
 
-  localparam F_DIST = 0;
-  localparam F_LAYERS = F_DIST + `KUF_DIST_W;
+  localparam F_LAYERS = 0;
   localparam F_COMMIT = F_LAYERS + `KUF_LAYER_W;
   localparam F_FINAL = F_COMMIT + `KUF_LAYER_W;
   localparam F_TIME = F_FINAL + 1;
@@ -110,8 +109,7 @@ module kuf_tile_array #(
   localparam F_LOAD_LAYER = F_CODE + `KUF_CMD_W;
   localparam F_ACC_OP = F_LOAD_LAYER + `KUF_LAYER_W;
   localparam F_ACC_LAYER = F_ACC_OP + `KUF_ACC_OP_W;
-  localparam F_ACC_TILE = F_ACC_LAYER + `KUF_LAYER_W;
-  localparam F_MIN_MODE = F_ACC_TILE + `KUF_TILE_W;
+  localparam F_MIN_MODE = F_ACC_LAYER + `KUF_LAYER_W;
   localparam DATA_W = F_MIN_MODE + 1;
 
   localparam LANE_W = TILES + DATA_BITS;
@@ -139,7 +137,6 @@ module kuf_tile_array #(
       .s_valid({acc_valid, load_valid, cmd_valid}),
       .s_data({
         min_mode,
-        acc_tile,
         acc_layer,
         acc_op,
         load_layer,
@@ -147,8 +144,7 @@ module kuf_tile_array #(
         cfg_time_edges,
         cfg_final,
         cfg_commit_layers,
-        cfg_layers,
-        cfg_distance
+        cfg_layers
       }),
       .s_lane({load_erasure, load_defect}),
       .m_valid(tile_valid),
@@ -158,6 +154,40 @@ module kuf_tile_array #(
 
   wire [TILES-1:0] lane_defect = tile_lane[TILES-1:0];
   wire [DATA_BITS-1:0] lane_erasure = tile_lane[TILES+:DATA_BITS];
+
+  // Row and column decode
+  wire [ROWS-1:0] row_code;
+  wire [ROWS-1:0] row_north;
+  wire [ROWS-1:0] row_south;
+  wire [2*SLOTS-1:0] column_code;
+  wire [2*SLOTS-1:0] column_west;
+  wire [2*SLOTS-1:0] column_east;
+  wire [ROWS+1:0] acc_row;
+  wire [SLOTS+1:0] acc_slot;
+
+  kuf_tile_decode #(
+      .ROWS (ROWS),
+      .SLOTS(SLOTS),
+      .DEPTH(LEVELS)
+  ) u_decode (
+      .clk         (clk),
+      .cfg_distance(cfg_distance),
+      .acc_tile    (acc_tile),
+      .row_code    (row_code),
+      .row_north   (row_north),
+      .row_south   (row_south),
+      .column_code (column_code),
+      .column_west (column_west),
+      .column_east (column_east),
+      .acc_row     (acc_row[ROWS:1]),
+      .acc_slot    (acc_slot[SLOTS:1])
+  );
+
+  // Rows and slots past the edge are never selected
+  assign acc_row[0] = 1'b0;
+  assign acc_row[ROWS+1] = 1'b0;
+  assign acc_slot[0] = 1'b0;
+  assign acc_slot[SLOTS+1] = 1'b0;
 
   // Tile outputs
   wire [TILES*LINKS-1:0] lo_req;
@@ -185,6 +215,7 @@ module kuf_tile_array #(
         localparam TILE = row * SLOTS + slot;
         localparam EVEN = (row % 2 == 0) ? 1 : 0;
         localparam COLUMN = 2 * slot + 1 + EVEN;
+        localparam [`KUF_TILE_W-1:0] ID_BASE = TILE + 1;
 
         wire [VALID_W-1:0] valid = tile_valid[TILE*VALID_W+:VALID_W];
         wire [ DATA_W-1:0] data = tile_data[TILE*DATA_W+:DATA_W];
@@ -235,15 +266,18 @@ module kuf_tile_array #(
         end
 
         kuf_tile #(
-            .ROW   (row),
-            .SLOT  (slot),
-            .ROWS  (ROWS),
-            .SLOTS (SLOTS),
-            .LAYERS(LAYERS)
+            .LAYERS(LAYERS),
+            .TILES (TILES)
         ) u_tile (
             .clk               (clk),
             .rst_n             (rst_n),
-            .cfg_distance      (data[F_DIST+:`KUF_DIST_W]),
+            .id_base           (ID_BASE),
+            .row_code          (row_code[row]),
+            .row_north         (row_north[row]),
+            .row_south         (row_south[row]),
+            .column_code       (column_code[COLUMN-1]),
+            .column_west       (column_west[COLUMN-1]),
+            .column_east       (column_east[COLUMN-1]),
             .cfg_layers        (data[F_LAYERS+:`KUF_LAYER_W]),
             .cfg_commit_layers (data[F_COMMIT+:`KUF_LAYER_W]),
             .cfg_final         (data[F_FINAL]),
@@ -257,7 +291,12 @@ module kuf_tile_array #(
             .acc_valid         (valid[V_ACC]),
             .acc_op            (data[F_ACC_OP+:`KUF_ACC_OP_W]),
             .acc_layer         (data[F_ACC_LAYER+:`KUF_LAYER_W]),
-            .acc_tile          (data[F_ACC_TILE+:`KUF_TILE_W]),
+            .acc_row_north     (acc_row[row]),
+            .acc_row_own       (acc_row[row+1]),
+            .acc_row_south     (acc_row[row+2]),
+            .acc_slot_west     (acc_slot[slot+EVEN]),
+            .acc_slot_own      (acc_slot[slot+1]),
+            .acc_slot_east     (acc_slot[slot+1+EVEN]),
             .min_mode          (data[F_MIN_MODE]),
             .lo_req            (lo_req[TILE*LINKS+:LINKS]),
             .lo_data           (lo_data[TILE*LINKS*MSG_W+:LINKS*MSG_W]),

@@ -1,0 +1,315 @@
+`include "kuf_defs.vh"
+
+// Stage 1 of the vertex tile: reads the layer word addressed by the stage 1
+// register, applies the job to it and returns the word to write back, the
+// messages, token and access response it gives rise to. Port roles come in
+// from the per-row and per-column decode of the array, so the same logic
+// serves every tile position.
+module kuf_tile_update #(
+    parameter LAYERS = `KUF_LAYERS,
+    parameter TILES  = `KUF_TILES
+) (
+    input  wire [LAYERS*`KUF_WORD_W-1:0] store_flat,
+    input  wire [            LAYERS-1:0] busy_col,
+    input  wire [            LAYERS-1:0] up_half_col,
+    input  wire [            LAYERS-1:0] down_half_col,
+    input  wire [      (LAYERS+3)/4-1:0] group_select,
+    input  wire                          r1_valid,
+    input  wire [                   1:0] r1_source,
+    input  wire [      `KUF_LAYER_W-1:0] r1_layer,
+    input  wire [                   1:0] r1_kind,
+    input  wire [         `KUF_ID_W-1:0] r1_root,
+    input  wire [                   2:0] r1_port,
+    input  wire [      `KUF_LAYER_W-1:0] cfg_layers,
+    input  wire                          cfg_final,
+    input  wire                          cfg_time_edges,
+    input  wire [       `KUF_TILE_W-1:0] id_base,
+    input  wire                          row_code,
+    input  wire                          row_north,
+    input  wire                          row_south,
+    input  wire                          column_code,
+    input  wire                          column_west,
+    input  wire                          column_east,
+    output wire [        `KUF_LINKS-1:0] spatial_edge,
+    output wire [        `KUF_LINKS-1:0] spatial_boundary,
+    output wire [        `KUF_LINKS-1:0] spatial_neighbour,
+    output wire [       `KUF_WORD_W-1:0] word,
+    output reg                           s1_write,
+    output reg  [       `KUF_WORD_W-1:0] write_word,
+    output reg  [        `KUF_PORTS-1:0] send,
+    output reg                           token,
+    output reg  [       `KUF_KIND_W-1:0] send_kind,
+    output reg  [         `KUF_ID_W-1:0] root_next,
+    output wire                          target_read,
+    output wire [       `KUF_WORD_W-1:0] resp_word,
+    output wire [        `KUF_PORTS-1:0] resp_far_half,
+    output wire [        `KUF_PORTS-1:0] resp_far_visited,
+    output wire [                   1:0] resp_time_edge,
+    output wire                          resp_up_boundary
+);
+
+  localparam WORD_W = `KUF_WORD_W;
+  localparam LAYER_W = `KUF_LAYER_W;
+  localparam ID_W = `KUF_ID_W;
+  localparam LINKS = `KUF_LINKS;
+  localparam PORTS = `KUF_PORTS;
+
+  // Layer read geometry
+  localparam LANE_W = 2;
+  localparam LANES = 1 << LANE_W;
+  localparam READ_W = WORD_W + 4;
+
+  localparam [1:0] SOURCE_LOAD = 2'd0;
+  localparam [1:0] SOURCE_ACCESS = 2'd1;
+  localparam [1:0] SOURCE_MESSAGE = 2'd2;
+
+  localparam [1:0] PHASE_MERGE = 2'd1;
+  localparam [1:0] PHASE_ODD = 2'd2;
+  localparam [1:0] PHASE_GROW = 2'd3;
+
+  localparam [2:0] ACCESS_TARGET = 3'd7;
+  localparam [ID_W-1:0] ID_STEP = TILES[ID_W-1:0];
+
+  // Own ID of a layer as shifted copies of the layer number, one per set bit of TILES
+  function [ID_W-1:0] layer_id;
+    input [`KUF_TILE_W-1:0] base;
+    input [LAYER_W-1:0] layer_number;
+    integer position;
+    begin
+      layer_id = {{(ID_W - `KUF_TILE_W) {1'b0}}, base};
+      for (position = 0; position < ID_W; position = position + 1) begin
+        if (ID_STEP[position]) begin
+          layer_id = layer_id + ({{(ID_W - LAYER_W) {1'b0}}, layer_number} << position);
+        end
+      end
+    end
+  endfunction
+
+  // Layer read
+  //
+  // We read in two steps, a one-hot pick among groups of four layers and
+  // then a 4:1 pick on the low layer bits, because that maps to fewer cells
+  // than one pick over every layer. The far ends of the time edges ride
+  // along as four extra bits taken from the layers above and below.
+  wire    [      LAYERS+1:0] busy_pad = {1'b0, busy_col, 1'b0};
+  wire    [      LAYERS+1:0] up_half_pad = {1'b0, up_half_col, 1'b0};
+  wire    [      LAYERS+1:0] down_half_pad = {1'b0, down_half_col, 1'b0};
+  reg     [LANES*READ_W-1:0] read_lanes;
+  reg     [      READ_W-1:0] read_word;
+  integer                    column;
+
+  always @* begin
+    read_lanes = {(LANES * READ_W) {1'b0}};
+    for (column = 0; column < LAYERS; column = column + 1) begin
+      read_lanes[(column%LANES)*READ_W+:READ_W] = read_lanes[(column%LANES)*READ_W+:READ_W] | ({
+        busy_pad[column],
+        busy_pad[column+2],
+        up_half_pad[column],
+        down_half_pad[column+2],
+        store_flat[column*WORD_W+:WORD_W]
+      } & {READ_W{group_select[column/LANES]}});
+    end
+    read_word = read_lanes[r1_layer[LANE_W-1:0]*READ_W+:READ_W];
+  end
+
+  assign word = read_word[WORD_W-1:0];
+
+  wire [ID_W-1:0] word_root = word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
+  wire [PORTS-1:0] word_half = word[`KUF_W_HALF_MSB:`KUF_W_HALF_LSB];
+  wire word_defect = word[`KUF_W_DEFECT];
+  wire word_parity = word[`KUF_W_PARITY];
+  wire word_erasure = word[`KUF_W_ERASURE];
+  wire word_busy = word[`KUF_W_BUSY];
+  wire word_bhalf = word[`KUF_W_BHALF];
+
+  wire [ID_W-1:0] own_id = layer_id(id_base, r1_layer);
+  wire is_root = word_root == own_id;
+
+  // Spatial roles. Rows never end an edge on the boundary, only columns do.
+  wire in_code = row_code && column_code;
+  wire [LINKS-1:0] column_peer = {column_east, column_west, column_east, column_west};
+
+  assign spatial_edge = {LINKS{in_code}} & {row_south, row_south, row_north, row_north};
+  assign spatial_boundary = spatial_edge & ~column_peer;
+  assign spatial_neighbour = spatial_edge & column_peer;
+
+  // Time roles of the addressed layer
+  wire time_on = cfg_time_edges && in_code;
+  wire top_layer = {1'b0, r1_layer} + 1'b1 == {1'b0, cfg_layers};
+  wire up_edge = time_on && !(top_layer && cfg_final);
+  wire up_boundary = time_on && top_layer && !cfg_final;
+  wire down_edge = time_on && (r1_layer != {LAYER_W{1'b0}});
+  wire [PORTS-1:0] role_edge = {down_edge, up_edge, spatial_edge};
+  wire [PORTS-1:0] role_boundary = {1'b0, up_boundary, spatial_boundary};
+  wire [PORTS-1:0] role_neighbour = {down_edge, up_edge && !up_boundary, spatial_neighbour};
+
+  // Far ends of the time edges
+  wire far_down_busy = read_word[WORD_W+3];
+  wire far_up_busy = read_word[WORD_W+2];
+  wire far_down_half = read_word[WORD_W+1];
+  wire far_up_half = read_word[WORD_W];
+
+  reg [PORTS-1:0] half_next;
+  reg defect_next;
+  reg parity_next;
+  reg erasure_next;
+  reg busy_next;
+  reg bhalf_next;
+  reg port_half;
+  reg [PORTS-1:0] grow_own;
+  reg [PORTS-1:0] grow_far;
+  reg [LINKS-1:0] load_erased;
+  wire boundary_adopt = word_bhalf && |(word_half & role_boundary);
+
+  always @* begin
+    root_next = word_root;
+    half_next = word_half;
+    defect_next = word_defect;
+    parity_next = word_parity;
+    erasure_next = word_erasure;
+    busy_next = word_busy;
+    bhalf_next = word_bhalf;
+    send = {PORTS{1'b0}};
+    token = 1'b0;
+    send_kind = `KUF_KIND_ROOT;
+    s1_write = 1'b0;
+    port_half = (r1_port < PORTS) ? word_half[r1_port] : 1'b0;
+    grow_own = {PORTS{1'b0}};
+    grow_far = {PORTS{1'b0}};
+    load_erased = r1_root[LINKS:1] & spatial_edge;
+
+    case (r1_source)
+      SOURCE_LOAD: begin
+        s1_write = 1'b1;
+        root_next = own_id;
+        half_next = {2'b00, load_erased};
+        defect_next = r1_root[0];
+        parity_next = r1_root[0];
+        erasure_next = |load_erased;
+        busy_next = |load_erased;
+        bhalf_next = |(load_erased & spatial_boundary);
+      end
+
+      SOURCE_ACCESS: begin
+        if (r1_port == ACCESS_TARGET) begin
+          case (r1_kind)
+            `KUF_ACC_MARK, `KUF_ACC_READ_MARK: begin
+              s1_write  = 1'b1;
+              busy_next = 1'b1;
+            end
+            `KUF_ACC_TOGGLE_PAR: begin
+              s1_write = 1'b1;
+              parity_next = !word_parity;
+              // A toggle on a vertex that lost its root role is passed on by the merge scan
+              busy_next = word_busy || !is_root;
+            end
+            default: s1_write = 1'b0;
+          endcase
+        end
+      end
+
+      SOURCE_MESSAGE: begin
+        s1_write = 1'b1;
+        case (r1_kind)
+          `KUF_KIND_ROOT: begin
+            if (port_half) begin
+              if (r1_root < word_root) begin
+                root_next = r1_root;
+                busy_next = 1'b1;
+              end else if (r1_root != word_root) begin
+                busy_next = 1'b1;
+              end
+            end
+          end
+          `KUF_KIND_GROW: begin
+            if (r1_port < PORTS) half_next[r1_port] = 1'b1;
+            // An odd receiver that has not grown yet must stay on the GROW list
+            busy_next = word_busy || !word_parity;
+          end
+          `KUF_KIND_ODD: begin
+            if (port_half && !word_parity) begin
+              parity_next = 1'b1;
+              busy_next   = 1'b1;
+            end
+          end
+          default: s1_write = 1'b0;
+        endcase
+      end
+
+      default: begin
+        s1_write = 1'b1;
+        case (r1_kind)
+          PHASE_MERGE: begin
+            // Own IDs are never 0, so a vertex that adopts the boundary is no root
+            if (boundary_adopt) begin
+              root_next = {ID_W{1'b0}};
+            end
+            if (word_parity && (boundary_adopt || !is_root)) begin
+              parity_next = 1'b0;
+              token = !boundary_adopt && (word_root != {ID_W{1'b0}});
+            end
+            send = word_half & role_neighbour;
+            send_kind = `KUF_KIND_ROOT;
+            busy_next = 1'b0;
+          end
+          PHASE_ODD: begin
+            send = word_parity ? (word_half & role_neighbour) : {PORTS{1'b0}};
+            send_kind = `KUF_KIND_ODD;
+            busy_next = 1'b0;
+          end
+          PHASE_GROW: begin
+            grow_own = word_parity ? (role_edge & ~word_half) : {PORTS{1'b0}};
+            grow_far = word_parity ? (role_edge & word_half) : {PORTS{1'b0}};
+            half_next = word_half | grow_own;
+            bhalf_next = word_bhalf || |(grow_far & role_boundary);
+            send = grow_far & role_neighbour;
+            send_kind = `KUF_KIND_GROW;
+            parity_next = word_parity && is_root;
+            busy_next = 1'b1;
+          end
+          default: s1_write = 1'b0;
+        endcase
+      end
+    endcase
+
+    if (!r1_valid) begin
+      s1_write = 1'b0;
+      send = {PORTS{1'b0}};
+      token = 1'b0;
+    end
+
+    write_word = {
+      bhalf_next, busy_next, erasure_next, parity_next, defect_next, half_next, root_next
+    };
+  end
+
+  // Access response, zero unless this tile is the target or faces it
+  wire access_read_done = r1_valid && (r1_source == SOURCE_ACCESS) &&
+      ((r1_kind == `KUF_ACC_READ) || (r1_kind == `KUF_ACC_READ_MARK));
+  wire [LINKS-1:0] facing;
+
+  genvar port;
+  generate
+    for (port = 0; port < LINKS; port = port + 1) begin : g_facing
+      assign facing[LINKS-1-port] = access_read_done && (r1_port == port) &&
+          spatial_neighbour[port];
+    end
+  endgenerate
+
+  // The spatial role bits of the target are static and are added after the register
+  assign target_read = access_read_done && (r1_port == ACCESS_TARGET);
+  assign resp_word = target_read ? word : {WORD_W{1'b0}};
+  assign resp_time_edge = target_read ? {down_edge, up_edge} : 2'b00;
+  assign resp_up_boundary = target_read && up_boundary;
+  assign resp_far_half = target_read ? {
+    role_neighbour[`KUF_PORT_DOWN] && far_down_half,
+    (role_neighbour[`KUF_PORT_UP] && far_up_half) || (up_boundary && word_bhalf),
+    {LINKS{1'b0}}
+  } : {2'b00, facing & {LINKS{port_half}}};
+  assign resp_far_visited = target_read ? {
+    role_neighbour[`KUF_PORT_DOWN] && far_down_busy,
+    role_neighbour[`KUF_PORT_UP] && far_up_busy,
+    {LINKS{1'b0}}
+  } : {2'b00, facing & {LINKS{word_busy}}};
+
+endmodule
