@@ -21,7 +21,7 @@ elab-%:
 
 # Synthesis at the slow corner against syn/kuf.sdc
 #
-# synth-tile   one interior tile (ROW 3, SLOT 4) with 34 layers
+# synth-tile   the tile with 34 layers, its position pins free
 # synth-array  the tile array at ARRAY_ROWS x ARRAY_SLOTS, 3 x 3 unless given;
 #              ARRAY_ROWS=18 ARRAY_SLOTS=8 is the full size (about three minutes)
 # synth        the whole design at full size, with RAM macros
@@ -67,7 +67,7 @@ endef
 .PHONY: synth synth-tile synth-array
 
 synth-tile:
-	$(call synth_run,tile,kuf_tile,kuf_tile.f,define=KUF_ASAP7_CELLS param=ROW=3 param=SLOT=4)
+	$(call synth_run,tile,kuf_tile,kuf_tile.f,define=KUF_ASAP7_CELLS)
 
 synth-array:
 	$(call synth_run,array,kuf_tile_array,kuf_tile_array.f,define=KUF_ASAP7_CELLS \
@@ -79,7 +79,7 @@ synth:
 
 # Layout through the stock flow on the router, outside CI
 #
-# pnr-tile   one interior tile with 34 layers
+# pnr-tile   the tile with 34 layers
 # pnr-array  the tile array for distance 5 with a window of 10 layers
 #            (ROWS 6, SLOTS 2, LAYERS 10)
 # pnr        both
@@ -122,7 +122,7 @@ endef
 pnr: pnr-tile pnr-array
 
 pnr-tile: synth-tile
-	$(call pnr_run,tile,kuf_tile,tile,kuf_tile.f,-D KUF_ASAP7_CELLS -G ROW=3 -G SLOT=4)
+	$(call pnr_run,tile,kuf_tile,tile,kuf_tile.f,-D KUF_ASAP7_CELLS)
 
 synth-pnr-array:
 	$(call synth_run,array_d5,kuf_tile_array,kuf_tile_array.f,define=KUF_ASAP7_CELLS \
