@@ -73,9 +73,19 @@ test-array-d5: $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_ti
 	$(call array_run,d5_s0,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
 	$(call array_run,d5_s3,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
 
-test-array-sweep: $(ARRAY_BUILD)/full_s0/Vkuf_tile_array $(ARRAY_BUILD)/full_s3/Vkuf_tile_array
-	$(call array_run,full_s0,$(ARRAY_SWEEP_SEEDS),$(ARRAY_SWEEP_ARGS))
-	$(call array_run,full_s3,$(ARRAY_SWEEP_SEEDS),$(ARRAY_SWEEP_ARGS))
+# Each seed of the sweep is a target of its own, so make -j4 runs them side by side
+ARRAY_SWEEP_S0 := $(addprefix array-sweep-full_s0-,$(ARRAY_SWEEP_SEEDS))
+ARRAY_SWEEP_S3 := $(addprefix array-sweep-full_s3-,$(ARRAY_SWEEP_SEEDS))
+
+.PHONY: $(ARRAY_SWEEP_S0) $(ARRAY_SWEEP_S3)
+$(ARRAY_SWEEP_S0): array-sweep-full_s0-%: $(ARRAY_BUILD)/full_s0/Vkuf_tile_array
+	$(call array_run,full_s0,$*,$(ARRAY_SWEEP_ARGS))
+
+$(ARRAY_SWEEP_S3): array-sweep-full_s3-%: $(ARRAY_BUILD)/full_s3/Vkuf_tile_array
+	$(call array_run,full_s3,$*,$(ARRAY_SWEEP_ARGS))
+
+test-array-sweep: $(ARRAY_SWEEP_S0) $(ARRAY_SWEEP_S3)
+	@echo "test-array-sweep: $(words $^) runs passed"
 
 test-array-no-peel: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_NO_PEEL_ARGS))

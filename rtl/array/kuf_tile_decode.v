@@ -2,7 +2,8 @@
 
 // Position decode of the tile array, shared by a whole row or column of
 // tiles. The port roles follow the configured distance one cycle after it
-// changes, well before a LOAD can reach a tile. The access target is split
+// changes, so they are settled by the time a LOAD issued with it reaches a
+// tile through the command tree. The access target is split
 // into a row select and a slot select that reach the tiles DEPTH cycles
 // after the request, together with the access fields of the command tree.
 module kuf_tile_decode #(

@@ -9,6 +9,9 @@ module kuf_tile_checker #(
     input logic                          rst_n,
     input logic                          load_valid,
     input logic                          acc_valid,
+    input logic                          acc_row_north,
+    input logic                          acc_row_own,
+    input logic                          acc_row_south,
     input logic                          cmd_valid,
     input logic [        `KUF_CMD_W-1:0] cmd_code,
     input logic [      `KUF_LAYER_W-1:0] cfg_layers,
@@ -79,6 +82,12 @@ module kuf_tile_checker #(
       cmd_valid && (cmd_code == `KUF_CMD_ODD || cmd_code == `KUF_CMD_PEEL) |-> !r1_valid_reg)
   else $error("tile: ODD or PEEL command while the pipeline is busy");
 
+  a_access_one_row :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> $onehot0(
+      {acc_row_north, acc_row_own, acc_row_south}
+  ))
+  else $error("tile: access selects more than one row");
+
   // Outputs
   a_send_neighbour_only :
   assert property (@(posedge clk) disable iff (!rst_n) (lo_req & ~spatial_neighbour) == '0)
@@ -117,6 +126,9 @@ bind kuf_tile kuf_tile_checker #(
     .rst_n            (rst_n),
     .load_valid       (load_valid),
     .acc_valid        (acc_valid),
+    .acc_row_north    (acc_row_north),
+    .acc_row_own      (acc_row_own),
+    .acc_row_south    (acc_row_south),
     .cmd_valid        (cmd_valid),
     .cmd_code         (cmd_code),
     .cfg_layers       (cfg_layers),
