@@ -812,6 +812,7 @@ int main(int argc, char** argv) {
   bool skip_peel = false;
   bool tight_all = false;
   bool verbose = false;
+  bool every_distance = false;
   for (int i = 1; i < argc; ++i) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (!std::strncmp(argv[i], "+cases=", 7)) random_cases = std::atoi(argv[i] + 7);
@@ -822,6 +823,7 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[i], "+skip_peel")) skip_peel = true;
     if (!std::strcmp(argv[i], "+tight")) tight_all = true;
     if (!std::strcmp(argv[i], "+verbose")) verbose = true;
+    if (!std::strcmp(argv[i], "+every_distance")) every_distance = true;
   }
   if (ARRAY_ROWS > kuf::kRows || ARRAY_SLOTS > kuf::kSlots || ARRAY_LAYERS > kuf::kMaxLayers ||
       max_distance_of_array() < kuf::kDistanceMin) {
@@ -853,9 +855,11 @@ int main(int argc, char** argv) {
   std::mt19937_64 rng(seed);
   static const int distances[] = {3, 5, 7, 9, 11, 13, 15, 17};
   for (int i = 0; i < random_cases; ++i) {
+    // +every_distance takes the odd distances in turn, so eight cases cover them all
     int distance;
+    int turn = i;
     do {
-      distance = distances[rng() % 8];
+      distance = every_distance ? distances[turn++ % 8] : distances[rng() % 8];
     } while (distance > max_distance);
     const bool code_capacity = (i % 4) == 1;
     const bool erasure = (i % 3) == 2;

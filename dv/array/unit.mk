@@ -8,7 +8,8 @@ ARRAY_MODEL    := dv/model/kuf_window.cpp dv/model/kuf_model.cpp
 
 # CI runs a 10 x 4 x 12 array (distance 9 and below) and the 6 x 2 x 10
 # array of the distance-5 build (distances 3 and 5); the sweep runs the full
-# 18 x 8 x 34 array, whose model build takes many minutes.
+# 18 x 8 x 34 array at every odd distance from 3 to 17, whose model build
+# takes many minutes.
 ARRAY_PARAMS_small := -GROWS=10 -GSLOTS=4 -GLAYERS=12
 ARRAY_PARAMS_d5    := -GROWS=6 -GSLOTS=2 -GLAYERS=10
 ARRAY_PARAMS_full  :=
@@ -18,7 +19,7 @@ ARRAY_SEEDS       := 1 2
 ARRAY_SWEEP_SEEDS := 11 12
 ARRAY_RUN_ARGS    := +cases=30 +max_distance=9 +max_layers=12
 ARRAY_D5_ARGS     := +cases=30 +max_distance=5 +max_layers=10
-ARRAY_SWEEP_ARGS  := +cases=6 +max_distance=17 +max_layers=34
+ARRAY_SWEEP_ARGS  := +cases=8 +every_distance +max_distance=17 +max_layers=34
 
 # Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
 # in between, receives parity tokens from unloaded layers.
