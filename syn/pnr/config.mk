@@ -27,6 +27,15 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
-# Macros, for builds that place the RAMs
+# RAM macros
+# The RAM wrapper puts every array over 4,096 bits on one of these. A build
+# without RAMs reads them too and places none.
+KUF_PNR_RAMS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+
+export ADDITIONAL_LEFS  = $(foreach ram,$(KUF_PNR_RAMS),$(FLOW_HOME)/platforms/asap7/lef/$(ram).lef)
+export ADDITIONAL_LIBS  = $(foreach ram,$(KUF_PNR_RAMS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(ram).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Worst slack of each corner and unrouted nets, for the layout check
+export POST_FINAL_REPORT_TCL = $(KUF_ROOT)/syn/pnr/signoff.tcl
