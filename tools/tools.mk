@@ -79,26 +79,26 @@ synth:
 
 # Layout through the stock flow on the router, outside CI
 #
+# pnr        the whole design at distance 5 with a window of 10 layers, with
+#            RAM macros (PNR_TOP_PARAMS are its top-level parameters)
 # pnr-tile   one interior tile with 34 layers
 # pnr-array  the tile array for distance 5 with a window of 10 layers
 #            (ROWS 6, SLOTS 2, LAYERS 10)
-# pnr        both
 #
-# Each checks routing, DRC and setup and hold slack over the slow and fast
+# Each checks routing, DRC and setup and hold slack at the slow and fast
 # corners, then proves the routed netlist equal to the RTL.
-#
-# The whole design cannot yet be built at a reduced size: its array shape
-# comes from the shared header, not from top-level parameters.
 
 LAYPNR      ?= laypnr
 PNR_OUT     := $(BUILD)/pnr
 PNR_CORES   ?= 2
 PNR_TARGET  ?= finish
+PNR_TOP_PARAMS ?= MAX_DISTANCE=5 MAX_WINDOW=10
 
 EQCHECK ?= eqcheck
 
 # $(1) build name, $(2) top, $(3) synthesis build holding the netlist,
-# $(4) file list, $(5) parameters and defines of that synthesis for the reference
+# $(4) file list, $(5) parameters and defines of that synthesis for the reference,
+# $(6) Liberty files of its macros
 define pnr_run
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr-$(1): router not found"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr-$(1): flow scripts not found in $(FLOW_HOME)"; exit 1; }
@@ -112,14 +112,20 @@ define pnr_run
 	  KUF_PNR_NETLIST=$(SYNTH_OUT)/$(3)/$(2).v $(PNR_TARGET) \
 	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/$(1)/flow.log; exit 1; }
 	@LAYPNR=$(LAYPNR) tools/pnr_summary.sh $(PNR_OUT)/$(1) $(1) $(2)
-	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_LIBS="$(ASAP7_SLOW_LIBS)" \
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_LIBS="$(ASAP7_SLOW_LIBS) $(6)" \
 	  tools/equiv.sh $(PNR_OUT)/$(1)/equiv $(2) \
 	  $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v $(SYNTH_OUT)/$(3)/stages rtl/$(4) $(5)
 endef
 
-.PHONY: pnr pnr-tile pnr-array synth-pnr-array
+.PHONY: pnr pnr-tile pnr-array synth-pnr synth-pnr-array
 
-pnr: pnr-tile pnr-array
+synth-pnr:
+	$(call synth_run,top_d5,kuf_top,kuf_top.f,define=KUF_ASAP7_CELLS define=KUF_ASAP7_MACROS \
+	  $(addprefix param=,$(PNR_TOP_PARAMS)) $(foreach lib,$(ASAP7_MACRO_LIBS),lib=$(lib)))
+
+pnr: synth-pnr
+	$(call pnr_run,top_d5,kuf_top,top_d5,kuf_top.f,-D KUF_ASAP7_CELLS -D KUF_ASAP7_MACROS \
+	  $(addprefix -G ,$(PNR_TOP_PARAMS)),$(ASAP7_MACRO_LIBS))
 
 pnr-tile: synth-tile
 	$(call pnr_run,tile,kuf_tile,tile,kuf_tile.f,-D KUF_ASAP7_CELLS -G ROW=3 -G SLOT=4)
@@ -131,3 +137,56 @@ synth-pnr-array:
 pnr-array: synth-pnr-array
 	$(call pnr_run,array_d5,kuf_tile_array,array_d5,kuf_tile_array.f,-D KUF_ASAP7_CELLS \
 	  -G ROWS=6 -G SLOTS=2 -G LAYERS=10)
+
+# Netlist tests of the layout build, outside CI
+#
+# test-netlist  the netlist of make synth-pnr in the top-level harness on one
+#               case, bit-exact against the model
+# test-xstart   the same netlist in the simulator from unknown state: every
+#               control output known through reset, after it and in a first
+#               register read
+#
+# Both take the netlist as make synth-pnr left it and fail when it is missing.
+
+POPPY         ?= poppy
+NETLIST_FILE  := $(SYNTH_OUT)/top_d5/kuf_top.v
+NETLIST_OUT   := $(BUILD)/netlist
+NETLIST_CASE  := dv/tests/cases/netlist.txt
+NETLIST_SEED  ?= 1
+ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_RAM_MODELS := dv/ingest/kuf_fakeram_models.v
+NETLIST_BIN   := $(NETLIST_OUT)/obj/Vkuf_top_tb
+
+.PHONY: test-netlist test-xstart netlist-check
+
+netlist-check:
+	@[ -s $(NETLIST_FILE) ] || { echo "netlist $(NETLIST_FILE) missing: run make synth-pnr"; exit 1; }
+	@[ -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELL_MODELS))" ] || \
+	  { echo "cell models not found in $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
+
+# Cell models take the place of the checkers, which bind to RTL modules
+$(NETLIST_BIN): $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(HARNESS_C_DEPS) | netlist-check
+	@rm -rf $(NETLIST_OUT)/obj
+	@mkdir -p $(NETLIST_OUT)
+	$(VERILATOR) --cc --exe --output-groups 48 --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
+	  $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(addprefix -v ,$(ASAP7_CELL_MODELS)) --top-module kuf_top \
+	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw" \
+	  -o Vkuf_top_tb $(addprefix $(ROOT)/,$(HARNESS_SRC)) --Mdir $(NETLIST_OUT)/obj \
+	  > $(NETLIST_OUT)/verilate.log 2>&1 || { tail -n 20 $(NETLIST_OUT)/verilate.log; exit 1; }
+	$(MAKE) -C $(NETLIST_OUT)/obj -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT) > $(NETLIST_OUT)/compile.log 2>&1 || \
+	  { tail -n 20 $(NETLIST_OUT)/compile.log; exit 1; }
+
+test-netlist: netlist-check $(NETLIST_BIN)
+	$(NETLIST_BIN) $(NETLIST_CASE)
+
+test-xstart: netlist-check
+	@command -v $(POPPY) >/dev/null || { echo "test-xstart: simulator not found"; exit 1; }
+	@mkdir -p $(NETLIST_OUT)
+	$(POPPY) sim -nospecify -Irtl/include $(NETLIST_FILE) $(addprefix -v ,$(NETLIST_RAM_MODELS) $(ASAP7_CELL_MODELS)) \
+	  dv/netlist/kuf_xstart_tb.sv --top kuf_xstart_tb --seed $(NETLIST_SEED) > $(NETLIST_OUT)/xstart.log 2>&1 || \
+	  { grep -m 20 -A1 'ERROR' $(NETLIST_OUT)/xstart.log; tail -n 3 $(NETLIST_OUT)/xstart.log; exit 1; }
+	@grep -q '^kuf_xstart_tb: PASS' $(NETLIST_OUT)/xstart.log || \
+	  { tail -n 20 $(NETLIST_OUT)/xstart.log; echo "test-xstart: no pass line"; exit 1; }
+	@echo "test-xstart: control outputs known from unknown state, log in $(NETLIST_OUT)/xstart.log"
