@@ -3,7 +3,8 @@
 # equivalence checker proves it, guided by the stages of that synthesis
 #
 # equiv.sh WORK TOP NETLIST STAGES FILELIST [-G name=value | -D name ...]
-# Liberty files come from $EQUIV_LIBS. Only exit 0 of the checker passes.
+# Liberty files come from $EQUIV_LIBS, the wall budget from $EQUIV_WALL_S and the
+# thread count from $EQUIV_THREADS. Only exit 0 of the checker passes.
 set -euo pipefail
 work=$1
 top=$2
@@ -55,6 +56,7 @@ clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQUIV_WALL_S:-1200}
+threads: ${EQUIV_THREADS:-1}
 JOB
 
 status=0

@@ -112,7 +112,7 @@ define pnr_run
 	  KUF_PNR_NETLIST=$(SYNTH_OUT)/$(3)/$(2).v $(PNR_TARGET) \
 	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/$(1)/flow.log; exit 1; }
 	@LAYPNR=$(LAYPNR) tools/pnr_summary.sh $(PNR_OUT)/$(1) $(1) $(2)
-	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_LIBS="$(ASAP7_SLOW_LIBS) $(6)" \
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_LIBS="$(ASAP7_SLOW_LIBS) $(6)" EQUIV_THREADS=$(PNR_CORES) \
 	  tools/equiv.sh $(PNR_OUT)/$(1)/equiv $(2) \
 	  $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v $(SYNTH_OUT)/$(3)/stages rtl/$(4) $(5)
 endef
@@ -141,7 +141,7 @@ pnr-array: synth-pnr-array
 # Netlist tests of the layout build, outside CI
 #
 # test-netlist  the netlist of make synth-pnr in the top-level harness on one
-#               case, bit-exact against the model
+#               case, bit-exact against the model, built by the simulator
 # test-xstart   the same netlist in the simulator from unknown state: every
 #               control output known through reset, after it and in a first
 #               register read
@@ -165,18 +165,20 @@ netlist-check:
 	@[ -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELL_MODELS))" ] || \
 	  { echo "cell models not found in $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
 
-# Cell models take the place of the checkers, which bind to RTL modules
+# The simulator's Verilator-compatible build takes the harness unchanged, with
+# cell models in place of the checkers, which bind to RTL modules. Verilator
+# itself writes about 180 MB of C++ for the distance-5 netlist, and at the
+# rate of its first minutes that takes over an hour to compile on two cores.
 $(NETLIST_BIN): $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(HARNESS_C_DEPS) | netlist-check
+	@command -v $(POPPY) >/dev/null || { echo "test-netlist: simulator not found"; exit 1; }
 	@rm -rf $(NETLIST_OUT)/obj
 	@mkdir -p $(NETLIST_OUT)
-	$(VERILATOR) --cc --exe --output-groups 48 --x-assign unique --x-initial unique \
+	$(POPPY) verilate --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
 	  $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(addprefix -v ,$(ASAP7_CELL_MODELS)) --top-module kuf_top \
 	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw" \
 	  -o Vkuf_top_tb $(addprefix $(ROOT)/,$(HARNESS_SRC)) --Mdir $(NETLIST_OUT)/obj \
-	  > $(NETLIST_OUT)/verilate.log 2>&1 || { tail -n 20 $(NETLIST_OUT)/verilate.log; exit 1; }
-	$(MAKE) -C $(NETLIST_OUT)/obj -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT) > $(NETLIST_OUT)/compile.log 2>&1 || \
-	  { tail -n 20 $(NETLIST_OUT)/compile.log; exit 1; }
+	  > $(NETLIST_OUT)/build.log 2>&1 || { tail -n 20 $(NETLIST_OUT)/build.log; exit 1; }
 
 test-netlist: netlist-check $(NETLIST_BIN)
 	$(NETLIST_BIN) $(NETLIST_CASE)
