@@ -61,6 +61,7 @@ module kuf_output #(
   wire [   BEAT_FIELDS_W-1:0] beat_fields;
   wire [`KUF_OUT_TUSER_W-1:0] beat_user;
   wire [        2*DIST_W-1:0] distance_square;
+  wire                        out_last;
 
   // Mask beats are ceil(d * d / 64)
   assign distance_square = rec_distance * rec_distance;
@@ -131,7 +132,10 @@ module kuf_output #(
     end
   end
 
+  // The beat registers have no reset, so TLAST is qualified to stay known
+  // through reset
   assign m_axis_tvalid = rst_n && tvalid_reg;
-  assign {m_axis_tdata, m_axis_tlast, m_axis_tid, m_axis_tuser} = out_beat_reg;
+  assign m_axis_tlast = tvalid_reg && out_last;
+  assign {m_axis_tdata, out_last, m_axis_tid, m_axis_tuser} = out_beat_reg;
 
 endmodule
