@@ -3,6 +3,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <fstream>
+#include <regex>
 #include <sstream>
 
 #include "Vkuf_top.h"
@@ -90,7 +92,10 @@ kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, boo
 
   // Data errors, then erasures that replace the qubit by a random Pauli
   for (int q = 0; q < qubits; ++q) {
-    if (rng.chance(noise.data)) {
+    if (noise.independent) {
+      if (rng.chance(noise.data)) x_errors_[q] ^= 1;
+      if (rng.chance(noise.data)) z_errors_[q] ^= 1;
+    } else if (rng.chance(noise.data)) {
       const int pauli = rng.below(3);
       if (pauli != 1) x_errors_[q] ^= 1;
       if (pauli != 0) z_errors_[q] ^= 1;
@@ -130,21 +135,45 @@ kuf::RoundInput StreamSource::all_fire_round(bool final) {
 
 // Latency report
 
+uint64_t LatencyStats::quantile(double q) const {
+  if (samples.empty()) return 0;
+  std::vector<uint64_t> sorted = samples;
+  std::sort(sorted.begin(), sorted.end());
+  const size_t index = static_cast<size_t>(q * static_cast<double>(sorted.size() - 1) + 0.5);
+  return sorted[std::min(index, sorted.size() - 1)];
+}
+
 void LatencyStats::report(const char* name) const {
   if (samples.empty()) {
     std::printf("%s: no windows measured\n", name);
     return;
   }
-  std::vector<uint64_t> sorted = samples;
-  std::sort(sorted.begin(), sorted.end());
-  auto pick = [&](double q) {
-    size_t index = static_cast<size_t>(q * static_cast<double>(sorted.size() - 1) + 0.5);
-    return sorted[std::min(index, sorted.size() - 1)];
+  std::printf("%s: %zu windows, cycles p50 %llu p99 %llu max %llu\n", name, samples.size(),
+              static_cast<unsigned long long>(quantile(0.5)),
+              static_cast<unsigned long long>(quantile(0.99)),
+              static_cast<unsigned long long>(quantile(1.0)));
+}
+
+DepthConstants read_depths(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) throw Failure("cannot read the shared definitions " + path);
+  std::map<std::string, int> values;
+  const std::regex line_re("^`define\\s+(KUF_\\w+)\\s+(\\d+)\\s*$");
+  std::string line;
+  while (std::getline(in, line)) {
+    std::smatch match;
+    if (std::regex_match(line, match, line_re)) values[match[1]] = std::stoi(match[2]);
+  }
+  auto take = [&](const char* name) {
+    auto it = values.find(name);
+    if (it == values.end()) throw Failure(std::string(name) + " is missing from " + path);
+    return it->second;
   };
-  std::printf("%s: %zu windows, cycles p50 %llu p99 %llu max %llu\n", name, sorted.size(),
-              static_cast<unsigned long long>(pick(0.5)),
-              static_cast<unsigned long long>(pick(0.99)),
-              static_cast<unsigned long long>(sorted.back()));
+  DepthConstants depths;
+  depths.command = take("KUF_CMD_DEPTH");
+  depths.tile_pipe = take("KUF_TILE_PIPE_DEPTH");
+  depths.completion = take("KUF_CPL_DEPTH");
+  return depths;
 }
 
 // Harness
@@ -181,6 +210,12 @@ void Harness::new_model(const kuf::Config& config) {
     pair[0].clear();
     pair[1].clear();
   }
+  window_by_first_.clear();
+  open_window_.clear();
+  stats_indexed_ = 0;
+  latency_from_ = 0;
+  window_phases_.clear();
+  service_.clear();
 }
 
 void Harness::check_watchdog(const char* what) {
@@ -447,6 +482,7 @@ void Harness::on_output_beat(uint64_t data, bool last, int id, int user) {
     out_rec_.stream = id;
     out_rec_.basis = user & 1;
     out_rec_.logical = (user >> 1) & 1;
+    out_rec_.first_cycle = cycle_;
     out_open_ = true;
   } else if (id != out_rec_.stream || (user & 1) != out_rec_.basis ||
              ((user >> 1) & 1) != static_cast<int>(out_rec_.logical)) {
@@ -542,6 +578,7 @@ void Harness::compare_record(const OutRecord& rec) {
     for (int q = 0; q < qubits; ++q) (*frame)[q] ^= seen[q];
   }
   out_cycle_[{rec.stream, rec.basis, seq}] = rec.last_cycle;
+  note_record_timing(rec, seq);
   ++records_checked;
 
   // Residual syndrome at the end of a checked run
@@ -566,6 +603,9 @@ void Harness::compare_record(const OutRecord& rec) {
     else it->check_z = false;
     ++runs_checked;
   }
+  runs_.erase(std::remove_if(runs_.begin(), runs_.end(),
+                             [](const RunCheck& run) { return !run.check_x && !run.check_z; }),
+              runs_.end());
 }
 
 // Independent check of one decoded window: committed corrections against events
@@ -622,6 +662,9 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
     throw Failure("model write-back differs from its crossing edges in " + where.str());
   }
   ++windows_checked;
+  const size_t stat = model_->window_stats().size() - 1;
+  if (window_phases_.size() <= stat) window_phases_.resize(stat + 1, 0);
+  window_phases_[stat] = result.merge_phases + result.odd_phases + result.growth_steps;
 
   // Cover points
   cover["dist_" + std::to_string(spec.distance)]++;
@@ -684,18 +727,69 @@ void Harness::drain(uint64_t limit) {
   idle(400);
 }
 
+void Harness::index_windows() {
+  const std::vector<kuf::WindowStats>& stats = model_->window_stats();
+  for (; stats_indexed_ < stats.size(); ++stats_indexed_) {
+    const kuf::WindowStats& stat = stats[stats_indexed_];
+    window_by_first_[{stat.stream, stat.basis == kuf::Basis::Z ? 1 : 0, stat.first_seq}] =
+        stats_indexed_;
+  }
+}
+
+// The first record of a window opens its entry, later records extend it
+void Harness::note_record_timing(const OutRecord& rec, uint32_t seq) {
+  index_windows();
+  auto found = window_by_first_.find({rec.stream, rec.basis, seq});
+  if (found == window_by_first_.end()) {
+    auto open = open_window_.find({rec.stream, rec.basis});
+    if (open == open_window_.end()) {
+      throw Failure("record of stream " + std::to_string(rec.stream) + " seq " +
+                    std::to_string(seq) + " belongs to no window the harness has seen open");
+    }
+    service_[open->second].last_record = rec.last_cycle;
+    return;
+  }
+  const kuf::WindowStats& stat = model_->window_stats()[found->second];
+  WindowTiming timing;
+  timing.stat = found->second;
+  const uint32_t last_round = stat.first_seq + static_cast<uint32_t>(stat.layers) - 1;
+  auto in = in_cycle_.find({stat.stream, last_round});
+  timing.last_round = in == in_cycle_.end() ? 0 : in->second;
+  timing.first_beat = rec.first_cycle;
+  timing.first_record = rec.last_cycle;
+  timing.last_record = rec.last_cycle;
+  timing.phases = found->second < window_phases_.size() ? window_phases_[found->second] : 0;
+  service_.push_back(timing);
+  open_window_[{rec.stream, rec.basis}] = service_.size() - 1;
+  window_by_first_.erase(found);
+}
+
+void Harness::reset_latency() { latency_from_ = model_->window_stats().size(); }
+
+// A window of basis "both" counts once, up to the later of its two last records
 void Harness::compute_latency() {
   std::map<std::pair<int, uint32_t>, uint64_t> worst;
-  for (const kuf::WindowStats& stat : model_->window_stats()) {
+  std::set<std::pair<int, uint32_t>> missing;
+  const std::vector<kuf::WindowStats>& stats = model_->window_stats();
+  for (size_t i = latency_from_; i < stats.size(); ++i) {
+    const kuf::WindowStats& stat = stats[i];
+    const std::pair<int, uint32_t> key{stat.stream, stat.first_seq};
     const uint32_t last_round = stat.first_seq + static_cast<uint32_t>(stat.layers) - 1;
     const uint32_t last_record = stat.first_seq + static_cast<uint32_t>(stat.commit_layers) - 1;
     auto in = in_cycle_.find({stat.stream, last_round});
     auto out = out_cycle_.find({stat.stream, stat.basis == kuf::Basis::Z ? 1 : 0, last_record});
-    if (in == in_cycle_.end() || out == out_cycle_.end() || out->second < in->second) continue;
-    uint64_t& slot = worst[{stat.stream, stat.first_seq}];
+    if (in == in_cycle_.end() || out == out_cycle_.end() || out->second < in->second) {
+      missing.insert(key);
+      continue;
+    }
+    uint64_t& slot = worst[key];
     slot = std::max(slot, out->second - in->second);
   }
-  for (const auto& item : worst) latency.samples.push_back(item.second);
+  latency.samples.clear();
+  for (const auto& item : worst) {
+    if (!missing.count(item.first)) latency.samples.push_back(item.second);
+  }
+  latency_missing = missing.size();
 }
 
 }  // namespace tb

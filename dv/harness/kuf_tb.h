@@ -55,6 +55,8 @@ struct NoiseParams {
   double data = 0.0;
   double meas = 0.0;
   double erase = 0.0;
+  // X and Z data errors drawn apart, each with probability data, instead of one Pauli
+  bool independent = false;
 };
 
 class StreamSource {
@@ -93,14 +95,36 @@ struct OutRecord {
   int basis = 0;
   bool logical = false;
   std::vector<uint64_t> beats;
+  uint64_t first_cycle = 0;
   uint64_t last_cycle = 0;
 };
 
-// Latency of one window, input of its last round to its last record
+// Latency of one window, acceptance of its last round to its last record
 struct LatencyStats {
   std::vector<uint64_t> samples;
+  uint64_t quantile(double q) const;
   void report(const char* name) const;
 };
+
+// Port times of one decoded window of one basis, in service order
+struct WindowTiming {
+  size_t stat = 0;              // index into the model's window statistics
+  uint64_t last_round = 0;      // acceptance of the window's last round
+  uint64_t first_record = 0;    // last beat of its first record
+  uint64_t first_beat = 0;      // first beat of its first record
+  uint64_t last_record = 0;     // last beat of its last record
+  int phases = 0;               // MERGE, ODD and GROW phases in the model
+};
+
+// Completion depths from the shared definitions header
+struct DepthConstants {
+  int command = 0;
+  int tile_pipe = 0;
+  int completion = 0;
+  // Shortest phase the completion rule allows
+  int shortest_phase() const { return command + tile_pipe + 2 * completion; }
+};
+DepthConstants read_depths(const std::string& path);
 
 class Harness {
  public:
@@ -160,6 +184,12 @@ class Harness {
   void compute_latency();
   int runs_checked = 0;
 
+  // Windows in the order their first records left, which is the service order
+  const std::vector<WindowTiming>& service_order() const { return service_; }
+  // Windows of the model without a latency sample
+  uint64_t latency_missing = 0;
+  void reset_latency();
+
  private:
   void drive_inputs();
   void sample_outputs();
@@ -211,6 +241,14 @@ class Harness {
   // Timing of rounds and records for latency
   std::map<std::pair<int, uint32_t>, uint64_t> in_cycle_;
   std::map<std::tuple<int, int, uint32_t>, uint64_t> out_cycle_;
+  std::map<std::tuple<int, int, uint32_t>, size_t> window_by_first_;
+  std::map<std::pair<int, int>, size_t> open_window_;
+  size_t stats_indexed_ = 0;
+  size_t latency_from_ = 0;
+  std::vector<int> window_phases_;
+  std::vector<WindowTiming> service_;
+  void index_windows();
+  void note_record_timing(const OutRecord& rec, uint32_t seq);
 
   // Harness frames from the output masks, per stream and Pauli (0 X, 1 Z)
   std::vector<uint8_t> frames_[kuf::kStreams][2];

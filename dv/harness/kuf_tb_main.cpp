@@ -1,8 +1,11 @@
 // Top-level test cases: reads dv/tests/cases files and runs their steps
+#include <algorithm>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
 #include <map>
+#include <random>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -48,13 +51,19 @@ class CaseRunner {
   void write_config(const kuf::Config& config);
   void maybe_switch_format();
   kuf::RoundInput make_round(int stream, bool final, bool allfire);
-  void send_round(int stream, bool final, bool allfire, bool read_id_first);
-  void send_round_confirmed(int stream, bool final);
+  void send_round(int stream, bool final, bool allfire, bool read_id_first,
+                  const kuf::RoundInput* given = nullptr);
+  bool send_round_confirmed(int stream, bool final);
   void start_run_bookkeeping(int stream, uint32_t seq);
   void close_run(int stream, uint32_t final_seq, bool perfect);
   void check_state();
   void step_run(const Step& step);
+  void step_paced_run(const Step& step);
   void step_overflow(const Step& step);
+  void step_latency(const Step& step);
+  void check_worst_decode();
+  void report_breakdown(uint64_t target) const;
+  void step_accuracy(const Step& step);
   void step_bad_packet(const Step& step);
   void step_bad_config(const Step& step);
   void step_irq();
@@ -77,9 +86,18 @@ class CaseRunner {
   uint32_t last_overflow_ = 0;
   int current_line_ = 0;
   std::vector<std::string> deferred_;
+  double minutes_override_ = -1.0;
 };
 
 CaseRunner::CaseRunner(const std::string& path, int argc, char** argv) : path_(path) {
+  // A wall-clock budget on the command line replaces the budgets of the case
+  const std::string budget = "+minutes=";
+  for (int i = 1; i < argc; ++i) {
+    const std::string word = argv[i];
+    if (word.compare(0, budget.size(), budget) == 0) {
+      minutes_override_ = std::stod(word.substr(budget.size()));
+    }
+  }
   std::ifstream in(path);
   if (!in) throw Failure("cannot open case file " + path);
   std::string line;
@@ -243,14 +261,15 @@ static int stagger_of(Harness& tb, int stream) {
   return static_cast<int>(KUF_STAGGER_K(tb.read(KUF_REG_STAGGER), stream));
 }
 
-void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_first) {
+void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_first,
+                            const kuf::RoundInput* given) {
   StreamState& state = streams_[stream];
   const bool start = !state.run_open;
   if (start) {
     maybe_switch_format();
     state.source.start_run(active_.distance, active_.erasure);
   }
-  const kuf::RoundInput round = make_round(stream, final, allfire);
+  const kuf::RoundInput round = given ? *given : make_round(stream, final, allfire);
   const uint32_t seq = tb_->model().next_seq(stream);
   tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, active_.erasure), final,
                       seq);
@@ -290,10 +309,11 @@ void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_f
   tb_->model().push_round(stream, round);
   expect(tb_->model().config().distance == active_.distance,
          "harness and model disagree on the active distance");
-  if (final) close_run(stream, seq, !allfire);
+  if (final && !given) close_run(stream, seq, !allfire);
+  if (final && given) state.run_open = false;
 }
 
-void CaseRunner::send_round_confirmed(int stream, bool final) {
+bool CaseRunner::send_round_confirmed(int stream, bool final) {
   StreamState& state = streams_[stream];
   const bool start = !state.run_open;
   if (start) {
@@ -316,7 +336,7 @@ void CaseRunner::send_round_confirmed(int stream, bool final) {
       tb_->cover["dropped_final"]++;
       state.run_open = false;
     }
-    return;
+    return true;
   }
   const uint32_t seq = tb_->model().next_seq(stream);
   if (start) {
@@ -326,9 +346,14 @@ void CaseRunner::send_round_confirmed(int stream, bool final) {
   }
   tb_->model().push_round(stream, round);
   if (final) close_run(stream, seq, true);
+  return false;
 }
 
 void CaseRunner::step_run(const Step& step) {
+  if (number(step, "pace", 0) > 0) {
+    step_paced_run(step);
+    return;
+  }
   const std::vector<int> streams = list(step, "streams", {0});
   const std::vector<int> starts = list(step, "starts", std::vector<int>(streams.size(), 0));
   expect(starts.size() == streams.size(), "starts must name one slot per stream");
@@ -355,31 +380,123 @@ void CaseRunner::step_run(const Step& step) {
   }
 }
 
+// Every stream sends its rounds at its own due cycles: start slot and offset, then one per pace
+void CaseRunner::step_paced_run(const Step& step) {
+  const std::vector<int> streams = list(step, "streams", {0});
+  const std::vector<int> starts = list(step, "starts", std::vector<int>(streams.size(), 0));
+  const std::vector<int> offsets = list(step, "offsets", std::vector<int>(streams.size(), 0));
+  expect(starts.size() == streams.size(), "starts must name one slot per stream");
+  expect(offsets.size() == streams.size(), "offsets must name one cycle count per stream");
+  const long rounds = number(step, "rounds", 1);
+  const bool final = number(step, "final", 1) != 0;
+  const uint64_t pace = static_cast<uint64_t>(number(step, "pace", 575));
+  const long progress = number(step, "progress", 0);
+  const uint64_t begin = tb_->cycle();
+  const auto wall_start = std::chrono::steady_clock::now();
+  std::vector<long> next(streams.size(), 0);
+  long sent = 0;
+  for (;;) {
+    size_t pick = streams.size();
+    uint64_t due = 0;
+    for (size_t i = 0; i < streams.size(); ++i) {
+      if (next[i] >= rounds) continue;
+      const uint64_t at = begin + static_cast<uint64_t>(starts[i]) * pace +
+                          static_cast<uint64_t>(offsets[i]) + static_cast<uint64_t>(next[i]) * pace;
+      if (pick == streams.size() || at < due) {
+        pick = i;
+        due = at;
+      }
+    }
+    if (pick == streams.size()) break;
+    while (tb_->cycle() < due) tb_->tick();
+    const bool last = final && next[pick] == rounds - 1;
+    send_round(streams[pick], last, false, false);
+    ++next[pick];
+    ++sent;
+    if (progress > 0 && sent % progress == 0) {
+      const double seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+      tb_->compute_latency();
+      std::printf("  %ld rounds sent, cycle %llu, %llu records and %llu windows checked, %.0f s, "
+                  "DROP_OVF %u, latency so far over %zu windows p50 %llu p99 %llu max %llu\n",
+                  sent, static_cast<unsigned long long>(tb_->cycle()),
+                  static_cast<unsigned long long>(tb_->records_checked),
+                  static_cast<unsigned long long>(tb_->windows_checked), seconds,
+                  tb_->read(KUF_REG_DROP_OVF), tb_->latency.samples.size(),
+                  static_cast<unsigned long long>(tb_->latency.quantile(0.5)),
+                  static_cast<unsigned long long>(tb_->latency.quantile(0.99)),
+                  static_cast<unsigned long long>(tb_->latency.quantile(1.0)));
+      std::fflush(stdout);
+    }
+  }
+}
+
+// Output held until every listed stream has dropped a round, each round classified by DROP_OVF
 void CaseRunner::step_overflow(const Step& step) {
-  const int stream = static_cast<int>(number(step, "stream", 0));
+  const std::vector<int> streams =
+      list(step, "streams", {static_cast<int>(number(step, "stream", 0))});
   const int extra = static_cast<int>(number(step, "extra", 4));
   const int final_every = static_cast<int>(number(step, "final_every", 0));
   const int limit = static_cast<int>(number(step, "limit", 200));
   tb_->wait_input_idle();
+
+  // Overflow raises the interrupt through its mask bit
+  tb_->write(KUF_REG_STATUS, KUF_ST_OVERFLOW);
+  tb_->write(KUF_REG_IRQ_MASK, KUF_ST_OVERFLOW);
+  tb_->idle(3);
+  expect(!tb_->irq(), "irq is high before any overflow");
+
   tb_->hold_output(true);
   last_overflow_ = tb_->read(KUF_REG_DROP_OVF);
   const uint32_t start = last_overflow_;
-  int sent = 0;
-  while (last_overflow_ == start) {
-    expect(sent < limit, "no overflow after " + std::to_string(limit) + " rounds with the output held");
-    send_round_confirmed(stream, false);
-    ++sent;
+  std::vector<int> sent(streams.size(), 0);
+  std::vector<int> dropped(streams.size(), 0);
+  for (;;) {
+    bool all = true;
+    for (int count : dropped) all = all && count > 0;
+    if (all) break;
+    for (size_t i = 0; i < streams.size(); ++i) {
+      expect(sent[i] < limit, "no overflow on stream " + std::to_string(streams[i]) + " after " +
+                                  std::to_string(limit) + " rounds with the output held");
+      const bool was_clear = last_overflow_ == start;
+      if (send_round_confirmed(streams[i], false)) {
+        ++dropped[i];
+        if (was_clear) {
+          expect((tb_->read(KUF_REG_STATUS) & KUF_ST_OVERFLOW) != 0,
+                 "STATUS.OVERFLOW is not set after the first drop");
+          expect(tb_->irq(), "irq is low after the first drop with OVERFLOW unmasked");
+        }
+      }
+      ++sent[i];
+    }
   }
-  for (int i = 0; i < extra; ++i) {
-    const bool final = final_every > 0 && i % final_every == final_every - 1;
-    send_round_confirmed(stream, final);
+  for (int n = 0; n < extra; ++n) {
+    const bool final = final_every > 0 && n % final_every == final_every - 1;
+    for (size_t i = 0; i < streams.size(); ++i) {
+      if (send_round_confirmed(streams[i], final)) ++dropped[i];
+      ++sent[i];
+    }
   }
   expect((tb_->read(KUF_REG_STATUS) & KUF_ST_OVERFLOW) != 0, "STATUS.OVERFLOW is not set");
-  std::printf("  overflow after %d rounds held\n", sent);
+  expect(tb_->irq(), "irq is low with OVERFLOW set and unmasked");
+  const uint32_t total = tb_->read(KUF_REG_DROP_OVF) - start;
+  uint32_t counted = 0;
+  for (size_t i = 0; i < streams.size(); ++i) {
+    std::printf("  stream %d: %d rounds sent with the output held, %d dropped\n", streams[i],
+                sent[i], dropped[i]);
+    counted += static_cast<uint32_t>(dropped[i]);
+  }
+  expect(total == counted, "DROP_OVF moved by " + std::to_string(total) + ", the harness saw " +
+                               std::to_string(counted) + " drops");
 
   // Let the buffer drain, or the next rounds would be dropped as well
   tb_->hold_output(false);
   tb_->drain(drain_limit_);
+  tb_->write(KUF_REG_STATUS, KUF_ST_OVERFLOW);
+  tb_->idle(3);
+  expect((tb_->read(KUF_REG_STATUS) & KUF_ST_OVERFLOW) == 0, "OVERFLOW does not clear");
+  expect(!tb_->irq(), "irq stays high after OVERFLOW was cleared");
+  tb_->write(KUF_REG_IRQ_MASK, 0);
 }
 
 void CaseRunner::step_bad_packet(const Step& step) {
@@ -479,6 +596,254 @@ void CaseRunner::step_reset(const Step& step) {
   }
 }
 
+void CaseRunner::step_latency(const Step& step) {
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  tb_->compute_latency();
+  tb_->latency.report("latency");
+  std::printf("  DROP_OVF %u, %llu records and %llu windows checked\n",
+              tb_->read(KUF_REG_DROP_OVF), static_cast<unsigned long long>(tb_->records_checked),
+              static_cast<unsigned long long>(tb_->windows_checked));
+  check_worst_decode();
+  const long target = number(step, "p99_under", 0);
+  if (target <= 0) return;
+  const uint64_t p99 = tb_->latency.quantile(0.99);
+  report_breakdown(static_cast<uint64_t>(target));
+  expect(!tb_->latency.samples.empty(), "no window latency was measured");
+  expect(tb_->latency_missing == 0, std::to_string(tb_->latency_missing) +
+                                        " windows have no latency sample");
+  expect(p99 < static_cast<uint64_t>(target),
+         "latency p99 " + std::to_string(p99) + " cycles is not under " + std::to_string(target));
+  std::printf("  latency target met: p99 %llu under %ld cycles\n",
+              static_cast<unsigned long long>(p99), target);
+}
+
+// WORST_CYC counts from the first LOAD command to the last correction, which the ports do
+// not show. The harness brackets every decode from the acceptance of the window's last round
+// to the last beat of its first record, and below by the shortest phases the completion rule
+// allows, and checks WORST_CYC and WORST_WIN against both.
+void CaseRunner::check_worst_decode() {
+  const std::vector<tb::WindowTiming>& order = tb_->service_order();
+  const uint32_t windows = tb_->read(KUF_REG_WINDOWS);
+  const uint32_t worst = tb_->read(KUF_REG_WORST_CYC);
+  const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
+  expect(order.size() == windows, "WINDOWS " + std::to_string(windows) + " but records of " +
+                                      std::to_string(order.size()) + " windows left");
+  if (windows == 0) return;
+  expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
+  const tb::DepthConstants depths = tb::read_depths("rtl/include/kuf_defs.vh");
+  uint64_t longest_upper = 0;
+  uint64_t longest_lower = 0;
+  size_t longest_at = 0;
+  for (size_t n = 0; n < order.size(); ++n) {
+    const uint64_t lower = static_cast<uint64_t>(order[n].phases) * depths.shortest_phase();
+    longest_lower = std::max(longest_lower, lower);
+    if (order[n].last_round == 0) continue;
+    const uint64_t upper = order[n].first_record - order[n].last_round;
+    if (upper > longest_upper) {
+      longest_upper = upper;
+      longest_at = n + 1;
+    }
+  }
+  const tb::WindowTiming& at = order[worst_win - 1];
+  const kuf::WindowStats& stat = tb_->model().window_stats()[at.stat];
+  const uint64_t lower = static_cast<uint64_t>(at.phases) * depths.shortest_phase();
+  std::printf("  WORST_CYC %u at WORST_WIN %u (stream %d, basis %s, first seq %u, %d growth "
+              "steps); harness: longest decode bracket %llu cycles at window %zu, phases allow "
+              "at least %llu\n",
+              worst, worst_win, stat.stream, stat.basis == kuf::Basis::Z ? "Z" : "X",
+              stat.first_seq, stat.growth_steps, static_cast<unsigned long long>(longest_upper),
+              longest_at, static_cast<unsigned long long>(longest_lower));
+  expect(worst >= longest_lower, "WORST_CYC " + std::to_string(worst) +
+                                     " is below the shortest decode of some window, " +
+                                     std::to_string(longest_lower));
+  expect(worst >= lower, "WORST_CYC " + std::to_string(worst) +
+                             " is below the shortest decode of window " +
+                             std::to_string(worst_win) + ", " + std::to_string(lower));
+  if (at.last_round != 0) {
+    const uint64_t upper = at.first_record - at.last_round;
+    expect(worst <= upper, "WORST_CYC " + std::to_string(worst) + " is longer than window " +
+                               std::to_string(worst_win) + " took at the ports, " +
+                               std::to_string(upper));
+  }
+}
+
+// Where the cycles of each window go, from the port times alone
+void CaseRunner::report_breakdown(uint64_t target) const {
+  struct Times {
+    uint64_t last_round = 0;
+    const tb::WindowTiming* basis[2] = {nullptr, nullptr};
+  };
+  std::map<std::pair<int, uint32_t>, Times> windows;
+  const std::vector<kuf::WindowStats>& stats = tb_->model().window_stats();
+  for (const tb::WindowTiming& timing : tb_->service_order()) {
+    if (timing.last_round == 0) continue;
+    const kuf::WindowStats& stat = stats[timing.stat];
+    Times& times = windows[{stat.stream, stat.first_seq}];
+    times.last_round = timing.last_round;
+    times.basis[stat.basis == kuf::Basis::Z ? 1 : 0] = &timing;
+  }
+  const char* names[5] = {"to first X record", "X records", "X to first Z record", "Z records",
+                          "total"};
+  tb::LatencyStats parts[5];
+  std::vector<std::pair<uint64_t, std::string>> slow;
+  for (const auto& item : windows) {
+    const Times& times = item.second;
+    const tb::WindowTiming* first = times.basis[0] ? times.basis[0] : times.basis[1];
+    const tb::WindowTiming* second = times.basis[0] ? times.basis[1] : nullptr;
+    uint64_t part[5] = {first->first_record - times.last_round,
+                        first->last_record - first->first_record, 0, 0, 0};
+    if (second) {
+      part[2] = second->first_record - first->last_record;
+      part[3] = second->last_record - second->first_record;
+    }
+    part[4] = (second ? second->last_record : first->last_record) - times.last_round;
+    for (int k = 0; k < 5; ++k) parts[k].samples.push_back(part[k]);
+    if (part[4] < target) continue;
+    const kuf::WindowStats& stat = stats[first->stat];
+    std::ostringstream line;
+    line << "stream " << stat.stream << " seq " << stat.first_seq << " layers " << stat.layers
+         << " commit " << stat.commit_layers << " steps X " << stat.growth_steps;
+    if (second) line << " Z " << stats[second->stat].growth_steps;
+    line << " clusters X " << stat.clusters;
+    if (second) line << " Z " << stats[second->stat].clusters;
+    line << ": " << part[0] << " + " << part[1] << " + " << part[2] << " + " << part[3] << " = "
+         << part[4];
+    slow.push_back({part[4], line.str()});
+  }
+  std::printf("  window latency by part (cycles):\n");
+  for (int k = 0; k < 5; ++k) {
+    std::printf("    %-22s p50 %6llu  p99 %6llu  max %6llu\n", names[k],
+                static_cast<unsigned long long>(parts[k].quantile(0.5)),
+                static_cast<unsigned long long>(parts[k].quantile(0.99)),
+                static_cast<unsigned long long>(parts[k].quantile(1.0)));
+  }
+  std::sort(slow.rbegin(), slow.rend());
+  std::printf("  %zu windows at or above %llu cycles\n", slow.size(),
+              static_cast<unsigned long long>(target));
+  for (size_t n = 0; n < slow.size() && n < 10; ++n) {
+    std::printf("    %s\n", slow[n].second.c_str());
+  }
+}
+
+// Shots of the model's accuracy run: same sampler, seed and order
+namespace {
+
+class AccuracySource {
+ public:
+  AccuracySource(int distance, double p, uint64_t seed)
+      : geometry_(distance), d_(distance), p_(p), rng_(seed) {
+    reset();
+  }
+  void reset() {
+    errors_[0].assign(d_ * d_, 0);
+    errors_[1].assign(d_ * d_, 0);
+  }
+  // errors_[0] are Z errors (X graph), errors_[1] X errors (Z graph)
+  kuf::RoundInput round(bool final) {
+    kuf::RoundInput in;
+    if (!final) {
+      for (int b = 0; b < 2; ++b) {
+        for (auto& e : errors_[b]) e ^= unit_(rng_) < p_;
+      }
+    }
+    in.x = syndrome(kuf::Basis::X, errors_[0]);
+    in.z = syndrome(kuf::Basis::Z, errors_[1]);
+    if (!final) {
+      for (auto& bit : in.x) bit ^= unit_(rng_) < p_;
+      for (auto& bit : in.z) bit ^= unit_(rng_) < p_;
+    }
+    in.final = final;
+    return in;
+  }
+  const std::vector<uint8_t>& z_errors() const { return errors_[0]; }
+  const std::vector<uint8_t>& x_errors() const { return errors_[1]; }
+
+ private:
+  std::vector<uint8_t> syndrome(kuf::Basis basis, const std::vector<uint8_t>& errors) const {
+    kuf::TileBits bits;
+    for (int r = 0; r < d_; ++r) {
+      for (int c = 0; c < d_; ++c) {
+        if (!errors[r * d_ + c]) continue;
+        for (int t : geometry_.tiles_of_position(geometry_.array_position(basis, r, c))) {
+          bits.flip(t);
+        }
+      }
+    }
+    std::vector<uint8_t> out(geometry_.code_tiles());
+    for (int i = 0; i < geometry_.code_tiles(); ++i) out[i] = bits[geometry_.tile_of_index(i)];
+    return out;
+  }
+
+  kuf::Geometry geometry_;
+  int d_;
+  double p_;
+  std::mt19937_64 rng_;
+  std::uniform_real_distribution<double> unit_{0.0, 1.0};
+  std::vector<uint8_t> errors_[2];
+};
+
+}  // namespace
+
+// Shots of d noisy rounds and a perfect final round, as many as the budget allows
+void CaseRunner::step_accuracy(const Step& step) {
+  const kuf::Config& config = has_pending_ ? pending_ : active_;
+  const int d = config.distance;
+  const double p = real(step, "p", 0.005);
+  const long shots = number(step, "shots", 50000);
+  const uint64_t seed = static_cast<uint64_t>(number(step, "seed", 1)) * 1000003ULL +
+                        static_cast<uint64_t>(d);
+  const double minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
+  const long progress = number(step, "progress", 0);
+  expect(config.window == 2 * d && config.basis == kuf::Basis::Both && !config.code_capacity &&
+             !config.erasure && config.streams == 1,
+         "the accuracy shots need W = 2d, basis both, phenomenological, one stream");
+  AccuracySource source(d, p, seed);
+  const auto wall_start = std::chrono::steady_clock::now();
+  auto elapsed = [&]() {
+    return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+  };
+
+  // At most three shots are buffered, far below the 64 slots of the stream
+  const size_t records_per_shot = static_cast<size_t>(2 * (d + 1));
+  long shot = 0;
+  for (; shot < shots && elapsed() < 60.0 * minutes; ++shot) {
+    const uint64_t wait_start = tb_->cycle();
+    while (tb_->model().pending_records(0) > 2 * records_per_shot) {
+      tb_->tick();
+      expect(tb_->cycle() - wait_start < drain_limit_, "records of earlier shots do not leave");
+    }
+    source.reset();
+    uint32_t first_seq = 0;
+    for (int r = 0; r <= d; ++r) {
+      const kuf::RoundInput round = source.round(r == d);
+      if (r == 0) first_seq = tb_->model().next_seq(0);
+      send_round(0, r == d, false, false, &round);
+    }
+    Harness::RunCheck check;
+    check.stream = 0;
+    check.first_seq = first_seq;
+    check.final_seq = first_seq + static_cast<uint32_t>(d);
+    check.distance = d;
+    check.x_errors = source.x_errors();
+    check.z_errors = source.z_errors();
+    check.check_x = true;
+    check.check_z = true;
+    tb_->expect_run(check);
+    if (progress > 0 && (shot + 1) % progress == 0) {
+      std::printf("  d %d: %ld shots sent, %llu records checked, cycle %llu, %.0f s\n", d,
+                  shot + 1, static_cast<unsigned long long>(tb_->records_checked),
+                  static_cast<unsigned long long>(tb_->cycle()), elapsed());
+      std::fflush(stdout);
+    }
+  }
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  std::printf("  accuracy shots at d %d, p %.4f, seed %llu: %ld of %ld ran on the RTL%s, %.0f s\n",
+              d, p, static_cast<unsigned long long>(seed), shot, shots,
+              shot < shots ? " (stopped by the time budget)" : "", elapsed());
+}
+
 void CaseRunner::check_state() {
   tb_->wait_input_idle();
   tb_->drain(drain_limit_);
@@ -574,6 +939,7 @@ void CaseRunner::execute(const Step& step) {
     noise_.data = real(step, "data", 0.0);
     noise_.meas = real(step, "meas", 0.0);
     noise_.erase = real(step, "erase", 0.0);
+    noise_.independent = number(step, "independent", 0) != 0;
   } else if (name == "gaps") {
     tb_->set_gaps(real(step, "p", 0.0));
   } else if (name == "backpressure") {
@@ -640,8 +1006,9 @@ void CaseRunner::execute(const Step& step) {
     expect(seen == want, "OBSERVABLES " + std::to_string(seen) + ", the case expects " +
                              std::to_string(want));
   } else if (name == "latency") {
-    tb_->compute_latency();
-    tb_->latency.report("latency");
+    step_latency(step);
+  } else if (name == "accuracy") {
+    step_accuracy(step);
   } else {
     throw Failure("unknown step " + name);
   }
