@@ -66,6 +66,9 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-review-stagger, review_stagger.txt, "second review case 14"
    test-top-review-frames, review_frames.txt, "second review case 15"
    test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"
+   test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
+   test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
+   test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"
 
 Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
 AXI4-Lite ready and valid outputs and ``irq`` stay low from the second cycle
@@ -101,11 +104,12 @@ for every expected record.
    config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical", "writes a valid CONFIG, checks read-back, PENDING and ACTIVE, and passes it to the model"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
    period, cycles, writes ROUND_PERIOD
-   noise, "data, meas, erase", "probabilities per qubit or stabilizer and round; the final round of a run has no measurement error"
+   noise, "data, meas, erase, independent", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``; the final round of a run has no measurement error"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
+   run (paced), "streams, rounds, final, pace, starts, offsets, progress", "with ``pace`` set, every stream sends one round per ``pace`` cycles from its own start, ``starts`` slots of ``pace`` plus ``offsets`` cycles after the step begins; ``progress`` prints a line every so many rounds"
    error, "stream, pauli, qubit", injects a data error before the stream's next round
-   overflow, "stream, extra, final_every", "holds the output, sends rounds until one is dropped, then ``extra`` more with finals among them, each round classified by DROP_OVF"
+   overflow, "stream or streams, extra, final_every, limit", "unmasks OVERFLOW, holds the output, sends rounds round robin over the streams until every one has dropped a round, then ``extra`` more per stream with finals among them, each round classified by DROP_OVF; checks OVERFLOW and ``irq``, releases, waits for every record and clears the flag"
    bad_packet, "stream, kind (short, long, stream), final", "sends a packet that must be dropped for framing"
    partial, "stream, beats", sends the opening beats of a packet only
    reset, cycles, "resets the block in mid-traffic and restarts the model"
@@ -115,7 +119,8 @@ for every expected record.
    check_regs, none, reset values of the registers
    expect_pending / expect_observables, value, direct register checks
    stagger_rule, none, "checks every STAGGER value against the shared round count"
-   latency, none, "prints the window latency percentiles"
+   latency, p99_under, "waits for every record, prints the window latency percentiles, DROP_OVF and the decode-length check; with ``p99_under`` it also prints the latency by part and fails unless every window was measured and the 99th percentile is below the limit"
+   accuracy, "p, shots, seed, minutes, progress", "sends the shots of the model's accuracy run (same sampler, seed and order) at the configured distance until ``shots`` or the wall-clock budget is reached, with at most three shots in the block; ``+minutes=N`` on the command line replaces the budget"
 
 Corner cases of the requirements
 --------------------------------
@@ -178,8 +183,52 @@ Targets
 
 The requirements' targets are measured by dedicated runs, never by CI tests,
 and every figure quoted in the documents names the make target that measured
-it. Target 1 (no overflow over 2,000 rounds at distance 17 and over 20,000
-rounds with four streams at distance 9) and target 2 (99th percentile latency
-under 2,000 cycles) are planned as long harness runs. Target 4 (logical error
-rate at distance 9 below distance 5 at p = 0.5%) is measured by the model's
-accuracy run. Target 3 (tile area) is measured on a synthesized tile.
+it. Target 3 (tile area) is measured on a synthesized tile and target 4
+(logical error rate at distance 9 below distance 5 at p = 0.5%) by the
+model's accuracy run (``make accuracy``). Targets 1 and 2 (no overflow, and
+a 99th-percentile window latency under 2,000 cycles) are run on the RTL in
+the top-level harness, built a second time for speed at ``-O2`` with two
+Verilator threads and the bound checkers on (``make harness-fast``). These
+runs take far longer than a CI test and stay outside CI.
+
+.. csv-table::
+   :header: Target, Case file, Run
+
+   target-latency-d17, target_d17.txt, "d = 17, W = 34, basis both, phenomenological noise with p = 0.1% for data (X and Z drawn apart) and measurement errors, one stream, 2,000 rounds paced one per 575 cycles"
+   target-latency-d9x4, target_d9x4.txt, "four streams at d = 9, W = 18, the same noise, basis both, 20,000 rounds per stream paced one per 575 cycles, starts offset by 0, 613, 1,789 and 2,511 cycles, STAGGER checked against the rule"
+   target-accuracy-rtl, accuracy_rtl.txt, "the shots of ``make accuracy`` (p = 0.5%, seed 1) at d = 9 and then d = 5 through the block, as many as ``ACCURACY_MINUTES`` (30 by default) allow per distance"
+
+Every record of these runs is compared with the model bit for bit, and the
+check step compares frames, observables and every counter, so a dropped
+round fails the run. The latency of a window runs from the cycle its last
+round is accepted (last input beat) to the last beat of its committed
+records in both bases, and a window of basis "both" counts once. The latency
+step fails when any window has no sample or the 99th percentile is not below
+the limit of the case, and then prints where the cycles go, split at the
+port events of each window: last round to the end of the first X record, the
+X records, the end of the X records to the end of the first Z record, and
+the Z records.
+
+The accuracy rates always come from the model over the whole set of 50,000
+shots per distance. The RTL run only shows that the shots it reached decode
+bit for bit as in the model, and it leaves the true error of every shot
+without residual syndrome.
+
+Decode length
+~~~~~~~~~~~~~
+
+WORST_CYC is counted from a window's first LOAD command to the cycle its
+last correction is handed to the commit unit. Neither event is seen at the
+ports, so the harness cannot measure the same interval and brackets it
+instead. A decode cannot start before the window's last round is accepted,
+and it must end before the last beat of the window's first record, because
+that record needs the whole correction. From below, every MERGE, ODD and
+GROW phase lasts at least ``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH +
+2 * KUF_CPL_DEPTH`` cycles under the completion rule. Windows are numbered
+in the order their first records leave, which is the service order and so
+the WINDOWS count. Every latency step checks that WORST_CYC is at least the
+longest lower bound over all windows and lies within the bracket of the
+window that WORST_WIN names. Equality with a harness figure is not
+checkable. The bracket of the second basis of a window also holds the first
+basis's decode.
+

@@ -44,6 +44,23 @@ $(HARNESS_SLICES3_BIN): $(HARNESS_BUILD)/obj_slices3/.generated $(HARNESS_C_DEPS
 	rm -f $(HARNESS_BUILD)/obj_slices3/kuf_*.o
 	$(MAKE) -C $(HARNESS_BUILD)/obj_slices3 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
 
+# Target runs: optimised build with two simulation threads
+HARNESS_FAST_BIN := $(HARNESS_BUILD)/obj_fast/Vkuf_top_tb
+HARNESS_FAST_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+HARNESS_FAST_THREADS ?= 2
+
+$(HARNESS_BUILD)/obj_fast/.generated: $(HARNESS_RTL_DEPS)
+	@mkdir -p $(HARNESS_BUILD)
+	$(VERILATOR) $(HARNESS_VFLAGS) --threads $(HARNESS_FAST_THREADS) --Mdir $(HARNESS_BUILD)/obj_fast
+	@touch $@
+
+$(HARNESS_FAST_BIN): $(HARNESS_BUILD)/obj_fast/.generated $(HARNESS_C_DEPS)
+	rm -f $(HARNESS_BUILD)/obj_fast/kuf_*.o
+	$(MAKE) -C $(HARNESS_BUILD)/obj_fast -f Vkuf_top.mk -j $(JOBS) $(HARNESS_FAST_OPT)
+
+.PHONY: harness-fast
+harness-fast: $(HARNESS_FAST_BIN)
+
 HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top-traffic \
                  test-top-reset test-top-config test-top-corners test-top-overflow \
                  test-top-review-writeback test-top-review-config test-top-review-stagger \
@@ -92,5 +109,32 @@ test-top-review-frames: $(HARNESS_BIN)
 # it stays outside CI
 test-top-slices3: $(HARNESS_SLICES3_BIN)
 	$(HARNESS_SLICES3_BIN) $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt))
+
+# Throughput, latency and overflow at full size. The short distance-17 run and
+# the overflow cases join CI, the long runs use the optimised build and stay out.
+HARNESS_TESTS += test-top-target-d17 test-top-overflow-d17 test-top-overflow-d9x4
+ACCURACY_MINUTES ?= 30
+
+.PHONY: test-top-target-d17 test-top-overflow-d17 test-top-overflow-d9x4
+.PHONY: target-latency-d17 target-latency-d9x4 target-accuracy-rtl
+
+test-top-target-d17: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/target_d17_short.txt
+
+test-top-overflow-d17: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/overflow_d17.txt
+
+test-top-overflow-d9x4: $(HARNESS_BIN)
+	$(HARNESS_BIN) $(HARNESS_CASES)/overflow_d9x4.txt
+
+target-latency-d17: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17.txt
+
+target-latency-d9x4: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4.txt
+
+# Each distance gets ACCURACY_MINUTES of wall-clock time
+target-accuracy-rtl: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/accuracy_rtl.txt +minutes=$(ACCURACY_MINUTES)
 
 TEST_TARGETS += $(HARNESS_TESTS)
