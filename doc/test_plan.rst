@@ -80,13 +80,22 @@ true error of the run without syndrome (the residual check).
 Status
 ~~~~~~
 
-Every top-level target above except test-top-slices3 passed on the design as
-of this revision, and each took under a minute on the project machine. The
+Every top-level target above except test-top-slices3 and the three added
+with the target runs passed on the design as of this revision, and each took
+under a minute on the project machine. The
 test-top-slices3 build was run by hand once on the eight distance cases and
 passed. It is kept out of CI because a second build of the model takes about
 eleven minutes of two cores, as does the main one. The harness was also
-checked to fail when the model is fed one wrong stabilizer bit. The unit
-targets are owned by their units and their state is not recorded here.
+checked to fail when the model is fed one wrong stabilizer bit. The three
+targets added with the target runs (test-top-target-d17,
+test-top-overflow-d17 and test-top-overflow-d9x4) passed on the optimised
+build of the same harness, in 117,612, 25,540 and 93,003 cycles. They were
+not timed on the CI build. At the rate quoted for that build, about 1,000
+cycles a second, the distance-17 form takes about two minutes and the other
+two well under. After the harness changes for the target runs, the cases
+overflow.txt, endmark.txt, dist_17.txt, review_stagger.txt and traffic.txt
+were run again on the optimised build and passed. The unit targets are owned by their units and their state is
+not recorded here.
 
 Case files
 ~~~~~~~~~~
@@ -213,6 +222,32 @@ The accuracy rates always come from the model over the whole set of 50,000
 shots per distance. The RTL run only shows that the shots it reached decode
 bit for bit as in the model, and it leaves the true error of every shot
 without residual syndrome.
+
+Results
+~~~~~~~
+
+The optimised build ran at about 1,500 cycles a second on the distance-17
+run when the machine was lightly loaded, and at 140 to 400 cycles a second
+while other builds shared it. Its generated model was compiled partly at
+``-O1`` (the harness objects at ``-O2``) to finish the build in time, and the
+checkers were on throughout.
+
+.. csv-table::
+   :header: Target, Windows, Latency p50 / p99 / max (cycles), DROP_OVF, Records, State
+
+   target-latency-d17, "117 (234 per basis)", "1,179 / 1,551 / 1,586", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,416 cycles"
+   target-latency-d9x4, "1,241 measured (2,482 per basis)", "495 / 797 / 1,001", 0, "22,292, bit-exact", "stopped unfinished at 11,200 of 80,000 rounds (about 2,800 per stream), 1,610,813 cycles"
+   target-accuracy-rtl, "3,511 (7,022 per basis)", none, 0, "44,916, bit-exact", "passed within 20 minutes per distance: 348 shots at d = 9 and 3,163 at d = 5 of 50,000 each, every residual clean"
+
+Both latency runs stayed below the 2,000-cycle target, the four-stream one
+only over the part it reached, and its figures are from its last progress
+line. The accuracy rates (1.4e-3 at d = 5 and 8.0e-5 at d = 9) come from the
+model over all 50,000 shots per distance. At distance 17
+the latency splits as follows (p50 / p99 in cycles): 555 / 754 from the last
+round to the end of the first X record, 128 / 128 for the X records, 386 /
+614 until the end of the first Z record, and 128 / 128 for the Z records.
+WORST_CYC read 776 (window 107, an X window with two growth steps), inside
+the bracket of that window.
 
 Decode length
 ~~~~~~~~~~~~~
