@@ -40,12 +40,12 @@ reach_completion: abc bmc3
 [script]
 plugin -i slang
 read_verilog -formal kuf_formal_clock.v
-handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
-root: read_slang -I. -DKUF_FORMAL_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
-completion_tree: read_slang -I. -DKUF_FORMAL_COMPLETION_TREE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
-reach_message: read_slang -I. -DKUF_FORMAL_REACH_MESSAGE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
-reach_root: read_slang -I. -DKUF_FORMAL_REACH_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
-reach_completion: read_slang -I. -DKUF_FORMAL_REACH_COMPLETION kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+root: read_slang -I. -DKUF_FORMAL_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+completion_tree: read_slang -I. -DKUF_FORMAL_COMPLETION_TREE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_message: read_slang -I. -DKUF_FORMAL_REACH_MESSAGE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_root: read_slang -I. -DKUF_FORMAL_REACH_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+reach_completion: read_slang -I. -DKUF_FORMAL_REACH_COMPLETION kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
 prep -top kuf_array_formal
 flatten
 techmap t:$shiftx
@@ -53,15 +53,19 @@ setundef -anyseq
 
 [files]
 ../rtl/include/kuf_defs.vh
+../rtl/include/kuf_sizes.vh
 ../rtl/common/kuf_clock_gate.v
 ../rtl/array/kuf_link_slice.v
 ../rtl/array/kuf_tile_link.v
 ../rtl/array/kuf_boundary_cell.v
+../rtl/array/kuf_tile_select.v
+../rtl/array/kuf_tile_update.v
 ../rtl/array/kuf_tile.v
 ../rtl/array/kuf_cmd_tree.v
 ../rtl/array/kuf_or_tree.v
 ../rtl/array/kuf_min_tree.v
 ../rtl/array/kuf_token_tree.v
+../rtl/array/kuf_tile_decode.v
 ../rtl/array/kuf_tile_array.v
 ../rtl/formal/kuf_formal_clock.v
 ../rtl/formal/kuf_formal_rules.sv

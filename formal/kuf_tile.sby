@@ -1,5 +1,6 @@
-# Per-tile progress proofs on tile 4 (row 1, slot 1) of the 3x3x4 array. The
-# reach task must fail: it shows that a tile can wait for its next scan.
+# Per-tile progress proofs on any one tile of the 3x3x4 array, with the
+# position roles of its row and column decode. The reach task must fail: it
+# shows that a tile can wait for its next scan.
 
 [tasks]
 tile_ack
@@ -23,9 +24,9 @@ reach_stall: smtbmc yices
 [script]
 plugin -i slang
 read_verilog -formal kuf_formal_clock.v
-tile_ack: read_slang -I. -DKUF_FORMAL_TILE_ACK kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
-tile_progress: read_slang -I. -DKUF_FORMAL_TILE_PROGRESS kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
-reach_stall: read_slang -I. -DKUF_FORMAL_REACH_STALL kuf_clock_gate.v kuf_tile.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+tile_ack: read_slang -I. -DKUF_FORMAL_TILE_ACK kuf_clock_gate.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_tile_decode.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+tile_progress: read_slang -I. -DKUF_FORMAL_TILE_PROGRESS kuf_clock_gate.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_tile_decode.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
+reach_stall: read_slang -I. -DKUF_FORMAL_REACH_STALL kuf_clock_gate.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_tile_decode.v kuf_formal_rules.sv kuf_tile_formal.sv --top kuf_tile_formal
 prep -top kuf_tile_formal
 flatten
 techmap t:$shiftx
@@ -33,8 +34,12 @@ setundef -anyseq
 
 [files]
 ../rtl/include/kuf_defs.vh
+../rtl/include/kuf_sizes.vh
 ../rtl/common/kuf_clock_gate.v
+../rtl/array/kuf_tile_select.v
+../rtl/array/kuf_tile_update.v
 ../rtl/array/kuf_tile.v
+../rtl/array/kuf_tile_decode.v
 ../rtl/formal/kuf_formal_clock.v
 ../rtl/formal/kuf_formal_rules.sv
 ../rtl/formal/kuf_tile_formal.sv

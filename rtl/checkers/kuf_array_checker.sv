@@ -314,7 +314,7 @@ module kuf_array_checker #(
         localparam int TILE = progress_row * SLOTS + progress_slot;
         wire [LINKS-1:0] requests = li_req[TILE*LINKS+:LINKS];
         wire held = tile_tok_valid[TILE] && !tile_tok_ready[TILE];
-        wire scan = kuf_tile_array.g_row[progress_row].g_slot[progress_slot].u_tile.take_scan;
+        wire scan = kuf_tile_array.g_row[progress_row].g_slot[progress_slot].u_tile.u_select.take_scan;
         int unsigned stall;
 
         always_ff @(posedge clk) begin

@@ -3,16 +3,16 @@
 `include "kuf_defs.vh"
 
 module kuf_tile_formal #(
-    parameter ROW        = 1,
-    parameter SLOT       = 1,
-    parameter ROWS       = 3,
-    parameter SLOTS      = 3,
-    parameter LAYERS     = 4,
-    parameter ACK_WAIT   = 8,
-    parameter SCAN_WAIT  = ACK_WAIT + 6
+    parameter ROWS      = 3,
+    parameter SLOTS     = 3,
+    parameter LAYERS    = 4,
+    parameter ACK_WAIT  = 8,
+    parameter SCAN_WAIT = ACK_WAIT + 6
 ) (
     input wire                             clk,
     input wire                             rst_n,
+    input wire [          `KUF_TILE_W-1:0] position_row,
+    input wire [          `KUF_TILE_W-1:0] position_slot,
     input wire [          `KUF_DIST_W-1:0] cfg_distance,
     input wire [         `KUF_LAYER_W-1:0] cfg_layers,
     input wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
@@ -54,16 +54,74 @@ module kuf_tile_formal #(
   wire cpl_active;
   wire cpl_odd;
 
+  // Position and roles. The tile sits at any position of the array, chosen
+  // freely and held from reset, and its pins take that position's outputs of
+  // the array's own row and column decode for the configured distance. The
+  // access selects come from a one-stage decode of the free target, so they
+  // are any pattern the decode can produce.
+  localparam TILE_W = `KUF_TILE_W;
+
+  wire [ROWS-1:0] row_code;
+  wire [ROWS-1:0] row_north;
+  wire [ROWS-1:0] row_south;
+  wire [2*SLOTS-1:0] column_code;
+  wire [2*SLOTS-1:0] column_west;
+  wire [2*SLOTS-1:0] column_east;
+  wire [ROWS-1:0] acc_row;
+  wire [SLOTS-1:0] acc_slot;
+
+  kuf_tile_decode #(
+      .ROWS (ROWS),
+      .SLOTS(SLOTS),
+      .DEPTH(1)
+  ) u_decode (
+      .clk         (clk),
+      .cfg_distance(cfg_distance),
+      .acc_tile    (acc_tile),
+      .row_code    (row_code),
+      .row_north   (row_north),
+      .row_south   (row_south),
+      .column_code (column_code),
+      .column_west (column_west),
+      .column_east (column_east),
+      .acc_row     (acc_row),
+      .acc_slot    (acc_slot)
+  );
+
+  reg [TILE_W-1:0] row_past;
+  reg [TILE_W-1:0] slot_past;
+
+  always @(posedge clk) begin
+    row_past  <= position_row;
+    slot_past <= position_slot;
+  end
+
+  always @* begin
+    assume (position_row < ROWS && position_slot < SLOTS);
+    if (rst_n) begin
+      assume (position_row == row_past && position_slot == slot_past);
+    end
+  end
+
+  wire even = !position_row[0];
+  wire [TILE_W-1:0] column_index = 2 * position_slot + even;
+  wire [TILE_W-1:0] id_base = position_row * SLOTS + position_slot + 1'b1;
+  wire [ROWS+1:0] acc_row_edge = {1'b0, acc_row, 1'b0};
+  wire [SLOTS+1:0] acc_slot_edge = {1'b0, acc_slot, 1'b0};
+
   kuf_tile #(
-      .ROW   (ROW),
-      .SLOT  (SLOT),
-      .ROWS  (ROWS),
-      .SLOTS (SLOTS),
-      .LAYERS(LAYERS)
+      .LAYERS(LAYERS),
+      .TILES (ROWS * SLOTS)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_distance      (cfg_distance),
+      .id_base           (id_base),
+      .row_code          (row_code[position_row]),
+      .row_north         (row_north[position_row]),
+      .row_south         (row_south[position_row]),
+      .column_code       (column_code[column_index]),
+      .column_west       (column_west[column_index]),
+      .column_east       (column_east[column_index]),
       .cfg_layers        (cfg_layers),
       .cfg_commit_layers (cfg_commit_layers),
       .cfg_final         (cfg_final),
@@ -77,7 +135,12 @@ module kuf_tile_formal #(
       .acc_valid         (acc_valid),
       .acc_op            (acc_op),
       .acc_layer         (acc_layer),
-      .acc_tile          (acc_tile),
+      .acc_row_north     (acc_row_edge[position_row]),
+      .acc_row_own       (acc_row_edge[position_row+1]),
+      .acc_row_south     (acc_row_edge[position_row+2]),
+      .acc_slot_west     (acc_slot_edge[position_slot+even]),
+      .acc_slot_own      (acc_slot_edge[position_slot+1]),
+      .acc_slot_east     (acc_slot_edge[position_slot+1+even]),
       .min_mode          (min_mode),
       .lo_req            (lo_req),
       .lo_data           (lo_data),
@@ -213,13 +276,13 @@ module kuf_tile_formal #(
   endgenerate
 
   // No stall: while a tile is active with nothing arriving it takes its next
-  // scan within SCAN_WAIT cycles. The scan pick (take_scan) is the one
-  // signal read from inside the tile.
+  // scan within SCAN_WAIT cycles. The scan pick (take_scan of the job pick)
+  // is the one signal read from inside the tile.
   reg [7:0] stall_reg = 8'd0;
 
   always @(posedge clk) begin
     if (!rst_n || input_event || (|li_req) || (tok_valid && !tok_ready) || !cpl_active ||
-        dut.take_scan) begin
+        dut.u_select.take_scan) begin
       stall_reg <= 8'd0;
     end else if (stall_reg != 8'hff) begin
       stall_reg <= stall_reg + 1'b1;
