@@ -253,9 +253,11 @@ both directions and the pipeline. A token report can wait ``D`` cycles for a
 free token-tree node. After the last tile is quiet the token tree empties
 within ``D`` cycles and the completion tree within ``C``.
 
-``A`` and ``S`` at ``s = 0`` are proved on the interior tile (row 1, slot 1)
-of the 3 x 3 x 4 array, and the completion-tree term on the whole array
-(``make formal-completion``). Neither the tile's job pick nor its handshake
+``A`` and ``S`` at ``s = 0`` are proved on one tile of the 3 x 3 x 4 array
+at any position, with the port roles and access selects that the array's row
+and column decode gives that position at any legal distance, and the
+completion-tree term on the whole array (``make formal-completion``). Every
+position uses the same tile, and neither its job pick nor its handshake
 depends on the size of the array, so the full-size column uses the same
 ``A`` and ``S``. The hop count and the scan count are the argument above,
 and the whole bound is asserted in simulation.

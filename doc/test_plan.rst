@@ -128,25 +128,30 @@ harnesses (``rtl/formal/``) leave every input free within the rules the
 window manager keeps: one legal configuration held from reset, LOAD first
 with every layer in order, PEEL between a decode and the next LOAD, commands
 only after the completion rule has seen the array quiet, and never a load
-and an access in one cycle. The tile harness drives one interior tile (row 1,
-slot 1) and lets its neighbours do anything the four-phase order allows, as
-long as they acknowledge within 8 cycles while the inputs rest, which
-``tile_ack`` proves of every tile as a receiver. The prover takes one
+and an access in one cycle. The tile harness drives one tile at a free
+position of the array, held from reset. Its role, select and ID pins carry
+what the array's row and column decode (``kuf_tile_decode``) gives that
+position at the configured distance, so the tile proofs cover every position
+of the 3 x 3 array and every legal distance at once. A copy of the harness
+pinned to the corner tiles (row 0, slot 0 and row 2, slot 2) reached the
+stall witness as well. The neighbours may do anything the four-phase order
+allows, as long as they acknowledge within 8 cycles while the inputs rest,
+which ``tile_ack`` proves of every tile as a receiver. The prover takes one
 immediate assertion per property, and the layer stores are clock gated, so
 every task runs with multiple clocks at two solver steps per cycle.
 
 .. csv-table::
    :header: Target, Property, Engine, Depth, Wall time, Result
 
-   formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included", smtbmc yices (k-induction), 8 steps (4 cycles), 147 s, proved
-   formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 65 s, proved
-   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 66 s, proved
-   formal-tile_ack, "a tile acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 104 s, proved
-   formal-tile_progress, "an active tile with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 81 s, proved
-   formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, 60 steps, 130 s, reached
-   formal-reach_root, "a root falls (must fail)", abc bmc3, 60 steps, 125 s, reached
-   formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, 80 steps, 142 s, reached
-   formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, 60 steps, 11 s, reached
+   formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included", smtbmc yices (k-induction), 8 steps (4 cycles), 73 s, proved
+   formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 33 s, proved
+   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 37 s, proved
+   formal-tile_ack, "a tile at any position acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 74 s, proved
+   formal-tile_progress, "an active tile at any position with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 63 s, proved
+   formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, "60 steps, reached at step 19", 51 s, reached
+   formal-reach_root, "a root falls (must fail)", abc bmc3, "60 steps, reached at step 17", 55 s, reached
+   formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, "80 steps, reached at step 25", 68 s, reached
+   formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, "60 steps, reached at step 27", 10 s, reached
 
 ``make formal-completion`` runs the three completion parts. The
 specification's completion bound combines them with the hop and scan counts,
@@ -154,9 +159,10 @@ which are argued there and not proved. The earlier global bounded-response
 task of the array (BMC to 150 steps) did not decide within 30 minutes, and a
 per-tile bound on the quiet time (96 cycles) was still undecided after 7
 minutes of abc pdr, so neither is in the target. Every task fails on a
-timeout (600 s) or an unknown result. The whole target took 5 minutes of
-wall time and 3 minutes 19 seconds of user CPU with ``make -j3 formal`` on
-the shared project machine, and the wall times above come from that run.
+timeout (600 s) or an unknown result. The whole target took 2 minutes 41
+seconds of wall time and 4 minutes 9 seconds of user CPU with ``make -j3
+formal`` on the shared project machine, and the wall times above come from
+that run.
 
 Each proved property also stands as a concurrent assertion in the bound
 checkers: the handshake in the link checker and the array checker, root
@@ -168,7 +174,7 @@ random configurations, dense and sparse erasures, held tokens, reads mixed
 into every phase, rests of up to the whole completion bound, and a random
 initial layer store, over three seeds with link slices 0 and 3. It fails on
 any failed assertion or a phase watchdog. The last run passed all six
-(about 3 minutes). The scan, acknowledge, read-root and completion-bound
+(54 seconds). The scan, acknowledge, read-root and completion-bound
 assertions were each seen to fire on a copy of the checker with the bound
 tightened or the comparison reversed, and the PEEL rule on a copy of the
 testbench that skips every second PEEL.
