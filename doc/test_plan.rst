@@ -177,7 +177,10 @@ any failed assertion or a phase watchdog. The last run passed all six
 (54 seconds). The scan, acknowledge, read-root and completion-bound
 assertions were each seen to fire on a copy of the checker with the bound
 tightened or the comparison reversed, and the PEEL rule on a copy of the
-testbench that skips every second PEEL.
+testbench that skips every second PEEL. On the current tile the scan and
+acknowledge assertions fired again on such copies (bounds of 5 and 2
+cycles, seed 1), and ``tile_ack`` failed at step 9 on a copy of the tile
+harness that asserts a bound of 2 cycles.
 
 Corner cases of the requirements
 --------------------------------
