@@ -22,7 +22,7 @@ kept by their units, and their results are not recorded in this table.
    4, "The end of run is not stored with the rounds. A final round dropped on overflow, or a final packet one word short, leaves the next run's first round XORed with the old run, and a window spans two runs.", "wrong result, lost data", "Every buffered round carries an end-of-run bit and windows are cut there. A dropped final packet clears the reference and marks the newest buffered round of the stream as end of run.", "test-top-overflow (finals inside the dropped rounds) and test-top-config (a short final packet), both pass."
    5, "A format change has no cut point: a distance change applied while a final window decodes frames the next run at one distance and decodes it at another, and back-to-back runs never leave the block idle.", "wrong result, change never applied", "Format fields switch at ingest at the first packet after every stream's last round was final. Every buffered round carries its epoch, and every window is decoded with the epoch of its first round. STATUS.PENDING shows a waiting change.", "test-top-review-config (a format change in mid-run, and one while another stream drains, pass)."
    6, "Parallel boundary edges have no tie-break: a vertex at a corner of the code has two boundary edges, and the RTL and the model may emit different data qubits.", model mismatch, "Edges are examined in increasing neighbour ID and then increasing port index.", "test-top-corners (lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph, pass)."
-   7, "The tile area target was eased by excluding the read multiplexer and write decode, over 1,000 cells together.", target at risk, "Only the storage elements are excluded. One pipeline read port, parallel column reads and a clock gate per layer.", "make tile-area in CI: 1,482 cells at the interior tile, under 1,500. make tile-area-sweep: 48 of the 144 positions come to 1,501 to 1,536 cells, listed as a known issue."
+   7, "The tile area target was eased by excluding the read multiplexer and write decode, over 1,000 cells together.", target at risk, "Only the storage elements are excluded. One pipeline read port, parallel column reads and a clock gate per layer.", "make tile-area in CI: one tile netlist for every array position, its position and role pins free, 1,491 cells besides the store flops, under 1,500."
    8, "W = 0 or W = 1 is accepted and the commit pointer never moves.", hang, "W must be even and 2 to 34, and other sets are refused with BAD_CONFIG.", "test-top-config (every refused configuration, passes)."
    9, "Reset keeps the previous-round reference and the frames, so after a reset in mid-traffic the first events and frames come from before it.", wrong result, "Per-stream valid bits, cleared by reset, make them read as zero until written.", "test-top-reset (reset in mid-decode and mid-packet, an AXI4-Lite read and a packet in the first cycle after reset, new runs compared with a fresh model, pass)."
    10, "The buffer schedule has no slot for the commit write-back, so a row write or the write-back is lost when a load takes every loader slot.", lost data, "The write-back owns one cycle in four of the buffer's fixed schedule, which ingest uses while no write-back waits, so it is done within 9 cycles of its request and before the next load of that stream and basis.", "test-top-writeback-full-rate (back-to-back input on four streams at distance 9 with erasure while windows load and commit, then distance 11 without erasure, the 9-cycle bound asserted by the buffer checker), test-top-corners and test-top-overflow (measurement errors across the commit line, write-back cover point hit), test-top-traffic (four streams with erasure), all pass."

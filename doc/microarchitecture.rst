@@ -255,43 +255,47 @@ and the empty response, the response, min and completion trees against a
 flat computation over the tile outputs, token conservation (count and root
 sum) through the token tree, the four-phase order at every tile port
 (boundary cells included), that every link endpoint with ``req`` or ``ack``
-high belongs to an active sender, and a completion bound. Its per-port data
-stability assertions are off by default (``KUF_ARRAY_PORT_DATA_CHECK``)
-because they fail in simulation one cycle after a request rises, while the
-same rule passes in the link checker on the same wires and in the formal
-proof. The cause is not known yet, and ``make test-array-smoke-port-data``
-shows the failure.
+high belongs to an active sender, the data held stable from request to
+acknowledge at every port, the per-tile acknowledge and scan bounds, the
+completion bound of the specification and the rule that PEEL comes between a
+decode and the next LOAD. The data-stable checks read the port slices
+directly. An earlier form compared the past value of a copy net declared
+inside the endpoint loop, which stayed zero in the Verilator build and made
+the check fire one cycle after every request.
 
-The formal harness ``rtl/formal/kuf_array_formal.sv`` wraps the 3x3x4
-instance for SymbiYosys (``make formal``, script ``formal/kuf_array.sby``).
-Its inputs are free within the rules the window manager keeps: one legal
-configuration held from reset, LOAD first and then every layer in order,
-commands only after the completion rule has seen the array quiet, and never
-a load and an access in one cycle. The layer stores are clock gated, so the
-proofs run with multiple clocks and a helper forces the clock to toggle at
-every solver step (two steps per cycle). Each property is one immediate
-assertion there, and its concurrent twin runs in simulation.
+The formal harnesses ``rtl/formal/kuf_array_formal.sv`` (the 3x3x4 array)
+and ``rtl/formal/kuf_tile_formal.sv`` (one tile at a free position of a 3 x 3
+array, its pins driven by the array's own decoder) run under SymbiYosys
+(``make formal``, scripts ``formal/kuf_array.sby`` and
+``formal/kuf_tile.sby``). Their inputs are free within the rules the window
+manager keeps (``rtl/formal/kuf_formal_rules.sv``): one legal configuration
+held from reset, LOAD first and then every layer in order, commands only
+after the completion rule has seen the array quiet, PEEL before the next
+LOAD, and never a load and an access in one cycle. The layer stores are
+clock gated, so the proofs run with multiple clocks and a helper forces the
+clock to toggle at every solver step (two steps per cycle). Each property is
+one immediate assertion there, and its concurrent twin runs in simulation
+(``make formal-sim``).
 
 .. csv-table::
-   :header: Task, Property, Method, Result, Concurrent twin
+   :header: Task, Property, Method, Concurrent twin
 
-   formal-handshake, "four-phase order and stable data at both ends of every tile port", PDR (unbounded), "proved, 360 assertions", "link checker (every link, data included) and array checker (every port, order only)"
-   formal-root, "a stored root never rises except by a LOAD write", k-induction (6 steps), "proved, 36 assertions", tile checker
-   formal-completion, "64 cycles without input or held token leave ``cpl_active`` low", BMC (150 steps = 75 cycles from reset), "undecided: stopped at step 137", array checker (``a_bounded_completion``)
+   formal-handshake, "four-phase order and stable data at both ends of every tile port", k-induction (8 steps), "link checker and array checker"
+   formal-root, "a stored root never rises except by a LOAD write", k-induction (6 steps), "tile checker, and the array checker through the access bus"
+   formal-completion_tree, "the completion root reports every active tile and busy tree node within the tree depth", k-induction (12 steps), array checker
+   formal-tile_ack, "while its inputs rest, a tile acknowledges a request within 8 cycles", PDR (unbounded), "array checker (``a_ack_in_time``)"
+   formal-tile_progress, "while nothing arrives, an active tile takes its next scan within 14 cycles", PDR (unbounded), "array checker (``a_scan_in_time``)"
 
-The completion task has not been decided. The bound of 64 cycles is only
-reachable after about 140 steps, and the solver did not get past step 137
-in two runs of about 8 and 30 minutes (the second ended by the 30-minute
-timeout of the script), so ``make formal`` fails on it. With
-a bound of 24 cycles the same check finds a counterexample at step 57: a
-MERGE over erased edges of one layer at distance 7 is still running 24
-cycles after the command and ends a few cycles later. That is legal
-behaviour, and it shows that the bound must be above 24.
+Together with the hop and scan counts of the specification's completion
+bound these give bounded completion. The counts themselves are an argument
+in the specification, not a machine-checked proof, and the whole bound is
+checked in simulation only (``a_bounded_completion``). Run times and results
+are in the test plan.
 
 The ``reach_*`` tasks must fail: they show that under the same assumptions a
-message is acknowledged (step 19), a root decreases (step 17) and activity
-lasts eight cycles past the last input (step 25), so the proofs above are
-not vacuous.
+message is acknowledged, a root decreases, activity lasts eight cycles past
+the last input and a tile waits for a scan, so the proofs above are not
+vacuous.
 
 Tile
 ----

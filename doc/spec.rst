@@ -198,8 +198,8 @@ Completion
 ----------
 
 A phase ends when the completion tree has reported no activity for
-``KUF_CPL_DEPTH`` consecutive cycles. The quiet count starts
-``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH + KUF_CPL_DEPTH`` cycles after the
+``CPL_DEPTH`` consecutive cycles. The quiet count starts
+``CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH`` cycles after the
 command was issued, so quiet left over from the previous phase is never
 counted. Activity covers every tile (work list, scans, pipeline, link ports,
 pending token reports), every token-tree node, and every parity toggle that
@@ -229,7 +229,7 @@ array:
    ``S``, "while nothing arrives, an active tile takes its next scan within ``S = A + 4s + 6`` cycles", 14, 14
    ``Q``, "``3 L^2 S``", 672, "48,552"
    ``D``, "``LEVELS + 2 * NODES``", 10, 102
-   ``C``, "``KUF_CPL_DEPTH`` (``LEVELS``)", 2, 4
+   ``C``, "``CPL_DEPTH`` (``LEVELS``)", 2, 4
    ``B``, "``(2P + 2)(Q + D) + D + C``", "49,116", "476,420,074"
 
 The values are for links without slices. With three slices ``S`` is 26 and

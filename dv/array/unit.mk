@@ -30,8 +30,7 @@ TEST_TARGETS += test-array test-array-slices3 test-array-d5
 # The simulator's model of the array is built once per variant as a library,
 # so a testbench change only recompiles the testbench. It is compiled at -O1
 # because the generated code takes many minutes at -O2 and the runs are
-# short. The shared header defines KUF_SLOT_W twice, and this build uses
-# neither value. Lint warnings are left to the lint target. Build directory
+# short. Lint warnings are left to the lint target. Build directory
 # names are <size>_s<link slices>.
 .PRECIOUS: $(ARRAY_BUILD)/%/libVkuf_tile_array.a
 

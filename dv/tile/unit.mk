@@ -11,7 +11,6 @@ TEST_TARGETS += test-tile
 LINT_BUILDS += kuf_tile
 LINT_TOP_kuf_tile := kuf_tile
 
-# The shared header defines KUF_SLOT_W twice; the tile uses neither value.
 $(TILE_BUILD)/slices%/Vtile_grid_tb: $(TILE_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 --assert -Wno-REDEFMACRO \
