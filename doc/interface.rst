@@ -169,7 +169,8 @@ strobed bytes replaced.
 
 Counters are 32 bits and wrap. The decode length is counted from the window's
 first LOAD command to the cycle its last correction is handed to the commit
-unit. ``ROUND_PERIOD`` 0 behaves as 1.
+unit, and it stops at 1,048,575 (20 bits) rather than wrapping, so a longer
+decode reads as that value in ``WORST_CYC``. ``ROUND_PERIOD`` 0 behaves as 1.
 
 STATUS
 ~~~~~~
