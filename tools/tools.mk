@@ -197,6 +197,8 @@ netlist-check:
 # cell models in place of the checkers, which bind to RTL modules. Verilator
 # itself writes about 180 MB of C++ for the distance-5 netlist, and at the
 # rate of its first minutes that takes over an hour to compile on two cores.
+# The model is built for the same size as the netlist, as the harness's own
+# distance-5 build is, and the rounds come at that build's spacing.
 $(NETLIST_BIN): $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(HARNESS_C_DEPS) | netlist-check
 	@command -v $(POPPY) >/dev/null || { echo "test-netlist: simulator not found"; exit 1; }
 	@rm -rf $(NETLIST_OUT)/obj
@@ -204,12 +206,12 @@ $(NETLIST_BIN): $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(HARNESS_C_DEPS) | netlis
 	$(POPPY) verilate --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
 	  $(NETLIST_FILE) $(NETLIST_RAM_MODELS) $(addprefix -v ,$(ASAP7_CELL_MODELS)) --top-module kuf_top \
-	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw" \
+	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw $(addprefix -DKUF_TB_,$(PNR_TOP_PARAMS))" \
 	  -o Vkuf_top_tb $(addprefix $(ROOT)/,$(HARNESS_SRC)) --Mdir $(NETLIST_OUT)/obj \
 	  > $(NETLIST_OUT)/build.log 2>&1 || { tail -n 20 $(NETLIST_OUT)/build.log; exit 1; }
 
 test-netlist: netlist-check $(NETLIST_BIN)
-	$(NETLIST_BIN) $(NETLIST_CASE)
+	$(NETLIST_BIN) $(HARNESS_D5_SPACING) $(NETLIST_CASE)
 
 test-xstart: netlist-check
 	@command -v $(POPPY) >/dev/null || { echo "test-xstart: simulator not found"; exit 1; }
