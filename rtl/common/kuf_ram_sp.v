@@ -30,6 +30,7 @@ module kuf_ram_sp #(
       // Simulation model and small arrays
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
+      wire [WIDTH-1:0] read_word;
 
       always @(posedge clk) begin
         if (ce && we) begin
@@ -37,9 +38,20 @@ module kuf_ram_sp #(
         end
       end
 
+      // A depth that is not a power of two leaves addresses past the end.
+      // Reads there return zero, so that simulation and the netlist agree.
+      if (DEPTH == (1 << $clog2(DEPTH))) begin : g_full_read
+        assign read_word = mem[addr];
+      end else begin : g_part_read
+        localparam ADDR_W = $clog2(DEPTH);
+        localparam integer LAST = DEPTH - 1;
+        localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
+        assign read_word = (addr <= LAST_ADDR) ? mem[addr] : {WIDTH{1'b0}};
+      end
+
       always @(posedge clk) begin
         if (ce && !we) begin
-          rdata_reg <= mem[addr];
+          rdata_reg <= read_word;
         end
       end
 
@@ -124,8 +136,17 @@ module kuf_ram_sp #(
         end
       end
 
+      // A bank count that is not a power of two leaves bank numbers with no
+      // macro. They read as zero rather than past the end of bank_rdata.
       if (BANKS > 1) begin : g_bank_read
-        assign read_word = bank_rdata[read_bank_reg*PAD_W+:PAD_W];
+        localparam BANK_SLOTS = 1 << BANK_W;
+        wire [BANK_SLOTS*PAD_W-1:0] slot_rdata;
+        if (BANK_SLOTS > BANKS) begin : g_bank_pad
+          assign slot_rdata = {{((BANK_SLOTS - BANKS) * PAD_W) {1'b0}}, bank_rdata};
+        end else begin : g_bank_full
+          assign slot_rdata = bank_rdata;
+        end
+        assign read_word = slot_rdata[read_bank_reg*PAD_W+:PAD_W];
       end else begin : g_one_read
         assign read_word = bank_rdata;
       end
