@@ -39,10 +39,10 @@ done
 (cd "$root" && "$gatesyn" ref --top "$top" "${lib_flags[@]}" "$@" -I rtl/include \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$file_list") > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
-# An x of the reference is a value the language leaves open (a read past
-# the end of a RAM model whose depth is not a power of two, a case default),
-# which synthesis is free to fill, so the job takes it as a don't-care. The
-# findings of these kinds are printed, because the proof says nothing there.
+# An x of the reference is a value the language leaves open (a case default,
+# a read past the end of a memory). The netlist has to agree whatever it
+# holds, so an x that reaches a compared point can leave the check without an
+# answer. The findings of these kinds are printed to help find it.
 grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt" | sed "s/^/equiv-$top: reference finding: /" || true
 grep -E '^warning .*can pass the end' "$work/in/findings.txt" | sed "s/^warning /equiv-$top: reference finding: /" || true
 cp "$netlist" "$work/in/net.v"
@@ -56,7 +56,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
