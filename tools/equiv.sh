@@ -39,6 +39,12 @@ done
 (cd "$root" && "$gatesyn" ref --top "$top" "${lib_flags[@]}" "$@" -I rtl/include \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$file_list") > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
+# An x of the reference is a value the language leaves open (a case default,
+# a read past the end of a memory). The netlist has to agree whatever it
+# holds, so an x that reaches a compared point can leave the check without an
+# answer. The findings of these kinds are printed to help find it.
+grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt" | sed "s/^/equiv-$top: reference finding: /" || true
+grep -E '^warning .*can pass the end' "$work/in/findings.txt" | sed "s/^warning /equiv-$top: reference finding: /" || true
 cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
