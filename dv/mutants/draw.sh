@@ -17,6 +17,8 @@ table=dv/mutants/table.tsv
 # Unit sources and the test that owns each
 units=(
   "rtl/array/kuf_tile.v test-tile"
+  "rtl/array/kuf_tile_select.v test-tile"
+  "rtl/array/kuf_tile_update.v test-tile"
   "rtl/ingest/kuf_ingest.v test-ingest"
   "rtl/ingest/kuf_syndrome_buffer.v test-ingest"
   "rtl/csr/kuf_csr.v test-csr"
@@ -25,6 +27,7 @@ units=(
   "rtl/wm/kuf_wm_loader.v test-wm"
   "rtl/wm/kuf_wm_tokens.v test-wm"
   "rtl/peel/kuf_peel.v test-peel"
+  "rtl/peel/kuf_peel_reverse.v test-peel"
   "rtl/commit/kuf_commit.v test-commit"
   "rtl/commit/kuf_output.v test-commit"
 )
