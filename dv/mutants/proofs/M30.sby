@@ -27,8 +27,8 @@ reach: smtbmc yices
 [script]
 plugin -i slang
 read_verilog -formal kuf_formal_clock.v
-proof: read_slang -I. kuf_clock_gate.v kuf_tile.v kuf_tile_scan_formal.sv --top kuf_tile_scan_formal
-reach: read_slang -I. -DKUF_PROOF_REACH kuf_clock_gate.v kuf_tile.v kuf_tile_scan_formal.sv --top kuf_tile_scan_formal
+proof: read_slang -I. kuf_clock_gate.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_tile_scan_formal.sv --top kuf_tile_scan_formal
+reach: read_slang -I. -DKUF_PROOF_REACH kuf_clock_gate.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_tile_scan_formal.sv --top kuf_tile_scan_formal
 prep -top kuf_tile_scan_formal
 flatten
 techmap t:$shiftx
@@ -36,7 +36,10 @@ setundef -anyseq
 
 [files]
 ../../../rtl/include/kuf_defs.vh
+../../../rtl/include/kuf_sizes.vh
 ../../../rtl/common/kuf_clock_gate.v
+../../../rtl/array/kuf_tile_select.v
+../../../rtl/array/kuf_tile_update.v
 ../../../rtl/array/kuf_tile.v
 ../../../rtl/formal/kuf_formal_clock.v
 kuf_tile_scan_formal.sv

@@ -7,7 +7,13 @@
 
 module kuf_tile_scan_formal (
     input wire                             clk,
-    input wire [          `KUF_DIST_W-1:0] cfg_distance,
+    input wire [          `KUF_TILE_W-1:0] id_base,
+    input wire                             row_code,
+    input wire                             row_north,
+    input wire                             row_south,
+    input wire                             column_code,
+    input wire                             column_west,
+    input wire                             column_east,
     input wire [         `KUF_LAYER_W-1:0] cfg_layers,
     input wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
     input wire                             cfg_final,
@@ -21,7 +27,12 @@ module kuf_tile_scan_formal (
     input wire                             acc_valid,
     input wire [        `KUF_ACC_OP_W-1:0] acc_op,
     input wire [         `KUF_LAYER_W-1:0] acc_layer,
-    input wire [          `KUF_TILE_W-1:0] acc_tile,
+    input wire                             acc_row_north,
+    input wire                             acc_row_own,
+    input wire                             acc_row_south,
+    input wire                             acc_slot_west,
+    input wire                             acc_slot_own,
+    input wire                             acc_slot_east,
     input wire                             min_mode,
     input wire [           `KUF_LINKS-1:0] lo_ack,
     input wire [           `KUF_LINKS-1:0] li_req,
@@ -41,13 +52,16 @@ module kuf_tile_scan_formal (
 
   wire rst_n = started;
 
-  kuf_tile #(
-      .ROW (3),
-      .SLOT(4)
-  ) dut (
+  kuf_tile dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_distance      (cfg_distance),
+      .id_base           (id_base),
+      .row_code          (row_code),
+      .row_north         (row_north),
+      .row_south         (row_south),
+      .column_code       (column_code),
+      .column_west       (column_west),
+      .column_east       (column_east),
       .cfg_layers        (cfg_layers),
       .cfg_commit_layers (cfg_commit_layers),
       .cfg_final         (cfg_final),
@@ -61,7 +75,12 @@ module kuf_tile_scan_formal (
       .acc_valid         (acc_valid),
       .acc_op            (acc_op),
       .acc_layer         (acc_layer),
-      .acc_tile          (acc_tile),
+      .acc_row_north     (acc_row_north),
+      .acc_row_own       (acc_row_own),
+      .acc_row_south     (acc_row_south),
+      .acc_slot_west     (acc_slot_west),
+      .acc_slot_own      (acc_slot_own),
+      .acc_slot_east     (acc_slot_east),
       .min_mode          (min_mode),
       .lo_req            (),
       .lo_data           (),
