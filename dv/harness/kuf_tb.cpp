@@ -157,7 +157,7 @@ void LatencyStats::report(const char* name) const {
               static_cast<unsigned long long>(quantile(1.0)));
 }
 
-DepthConstants read_depths(const std::string& path) {
+DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build) {
   std::ifstream in(path);
   if (!in) throw Failure("cannot read the shared definitions " + path);
   std::map<std::string, int> values;
@@ -172,10 +172,11 @@ DepthConstants read_depths(const std::string& path) {
     if (it == values.end()) throw Failure(std::string(name) + " is missing from " + path);
     return it->second;
   };
+  // The command and completion trees are as deep as the built array's trees
   DepthConstants depths;
-  depths.command = take("KUF_CMD_DEPTH");
+  depths.command = build.tree_depth();
   depths.tile_pipe = take("KUF_TILE_PIPE_DEPTH");
-  depths.completion = take("KUF_CPL_DEPTH");
+  depths.completion = build.tree_depth();
   return depths;
 }
 

@@ -133,7 +133,7 @@ struct DepthConstants {
   // Shortest phase the completion rule allows
   int shortest_phase() const { return command + tile_pipe + 2 * completion; }
 };
-DepthConstants read_depths(const std::string& path);
+DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build);
 
 class Harness {
  public:

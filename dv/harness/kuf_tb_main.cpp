@@ -641,7 +641,7 @@ void CaseRunner::check_worst_decode() {
                                       std::to_string(order.size()) + " windows left");
   if (windows == 0) return;
   expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
-  const tb::DepthConstants depths = tb::read_depths("rtl/include/kuf_defs.vh");
+  const tb::DepthConstants depths = tb::read_depths("rtl/include/kuf_defs.vh", tb::build_size());
   uint64_t longest_upper = 0;
   uint64_t longest_lower = 0;
   size_t longest_at = 0;
