@@ -18,7 +18,7 @@ kept by their units, and their results are not recorded in this table.
 
    1, "A phase ends on stale quiet: the completion root still shows the previous phase's quiet tail, or a parity toggle or a token in a tree node is not yet visible, so ODD ends before any tile saw it. Three odd clusters with roots 5, 30 and 50 that merge in one growth step leave root 5 with parity 0, and PEEL runs on an odd cluster.", wrong result, "The quiet count starts broadcast + pipeline + completion depth cycles after each command, and token-tree nodes and every issued toggle count as active until they have passed the target tile.", "test-top-corners (every stabilizer fires, passes); test-top-slices3 (three retiming slices, the eight distance cases on the same seeds, passed when run by hand, not in CI). test-array and test-array-slices3 (the chain merge 5-30-50 and every stabilizer firing on a 10 x 4 x 12 array, same seeds, pass). The window manager's checker is on in test-wm and at the top level."
    2, "The peeling engine enqueues a vertex twice when several reads are in flight. In the 4-cycle 17-10-18-26 both reads of 10 and 26 return 18 as unvisited, and the reverse pass emits edges with syndrome {9, 17} instead of {17, 18}.", wrong result, "Each candidate is checked against the IDs enqueued since its read was issued, and the min tree is sampled only after every outstanding mark has landed.", "test-top-dist-small, test-top-dist-large and test-top-traffic, bit-exact against the model (pass). The directed 4-cycle and ladder clusters and the no-revisit assertion are in the peeling engine's unit test, not run for this table."
-   3, "The stagger is lost after the first window: first windows of 18, 16, 14 and 12 layers each commit 9, so all four streams fall due together from the second window on and the last stream misses the latency target.", target missed, "The first window keeps a full buffer region: it is W - k layers and commits W/2 - k.", "test-top-traffic and test-top-review-stagger (four streams, STAGGER read back and followed by the model, pass). Planned: the 20,000-round latency and overflow measurement at distance 9."
+   3, "The stagger is lost after the first window: first windows of 18, 16, 14 and 12 layers each commit 9, so all four streams fall due together from the second window on and the last stream misses the latency target.", target missed, "The first window keeps a full buffer region: it is W - k layers and commits W/2 - k.", "test-top-traffic and test-top-review-stagger (four streams, STAGGER read back and followed by the model, pass). make target-latency-d9x4 (four streams at distance 9, starts offset by different amounts) ran 11,200 of its 80,000 rounds before it was stopped: no drop, p99 797 cycles, bit-exact. The full run has not been made."
    4, "The end of run is not stored with the rounds. A final round dropped on overflow, or a final packet one word short, leaves the next run's first round XORed with the old run, and a window spans two runs.", "wrong result, lost data", "Every buffered round carries an end-of-run bit and windows are cut there. A dropped final packet clears the reference and marks the newest buffered round of the stream as end of run.", "test-top-overflow (finals inside the dropped rounds) and test-top-config (a short final packet), both pass."
    5, "A format change has no cut point: a distance change applied while a final window decodes frames the next run at one distance and decodes it at another, and back-to-back runs never leave the block idle.", "wrong result, change never applied", "Format fields switch at ingest at the first packet after every stream's last round was final. Every buffered round carries its epoch, and every window is decoded with the epoch of its first round. STATUS.PENDING shows a waiting change.", "test-top-review-config (a format change in mid-run, and one while another stream drains, pass)."
    6, "Parallel boundary edges have no tie-break: a vertex at a corner of the code has two boundary edges, and the RTL and the model may emit different data qubits.", model mismatch, "Edges are examined in increasing neighbour ID and then increasing port index.", "test-top-corners (lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph, pass)."
@@ -29,5 +29,5 @@ kept by their units, and their results are not recorded in this table.
    11, "Layers at or above the window length are never loaded, and a scan that sees their power-up bits sends a token to a real root.", wrong result, "Column scans are masked to the loaded layers.", "Every top-level test starts from a random initial state of all registers and memories without reset (passes). test-array starts the layer store of a 12-layer array from random values and loads windows shorter than the store (passes)."
    12, "A queued window loads before the previous window of its stream and basis has written back its first buffer layer. With d = 3, W = 6 and the output held, window n commits a time edge from round 2 to round 3, and window n+1, already ready, reads round 3 before the toggle lands.", wrong result, "LOAD of a stream and basis waits until the previous window of that stream and basis has written back, whatever the time between them.", "test-top-review-writeback (backlog behind a held output with measurement errors on the commit line, bit-exact, passes)."
    13, "A configuration change is split: distance waits for the end of the run, while window size and noise model apply at once, so the rest of a d = 17 run is decoded with two-layer windows and no time edges.", wrong result, "A set that changes a format field waits whole for the format switch, and every window is decoded under the epoch of its first round, which holds the whole set.", "test-top-review-config (a new set written in mid-run, the old run finishes under its old settings, bit-exact, passes)."
-   14, "A fixed stagger makes streams that start at different times collide. At d = 9 and W = 18 streams started 2, 4 and 6 rounds after stream 0 all fall due at round 18 and then every 9 rounds.", target missed, "k is chosen at run start from a round count shared by all streams and shown in the STAGGER register.", "test-top-review-stagger (starts 0, 1, 5 and 6 rounds apart, every STAGGER value checked against the shared round count, passes). Planned: the latency measurement over a long run."
+   14, "A fixed stagger makes streams that start at different times collide. At d = 9 and W = 18 streams started 2, 4 and 6 rounds after stream 0 all fall due at round 18 and then every 9 rounds.", target missed, "k is chosen at run start from a round count shared by all streams and shown in the STAGGER register.", "test-top-review-stagger (starts 0, 1, 5 and 6 rounds apart, every STAGGER value checked against the shared round count, passes). The partial make target-latency-d9x4 run above covers unequal starts (0, 613, 1,789 and 2,511 cycles) with STAGGER checked."
    15, "Frame and observable are undefined at the start of a new run: the observable keeps the previous run's value, so a run without errors reports flip 0 and running value 1.", wrong result, "Both frames and both observables of a stream restart from zero at the first commit of each run, and keep the previous values until then.", "test-top-review-frames (observables and frames before and after the second run's first commit, passes)."
