@@ -201,9 +201,19 @@ Cover points
 
 The harness counts these events from the model's windows and from the ports,
 prints the counts at the end of a test, and a test fails when a cover point
-named in its case file was not hit. The counts are not yet merged across
-tests, and the RTL's own line and branch coverage is not collected by the
-harness.
+named in its case file was not hit. ``make coverage`` sums the counts over
+every case and fails unless each point below was hit at least once.
+
+The same target merges the simulator's line and branch coverage of the
+shipped RTL (checkers and formal wrappers excluded) from the unit, array and
+top-level runs, together with the cover properties of the bound checkers. It
+fails below 90% of lines or of branches, or when a cover property was never
+hit. The top-level and array builds of ``make test`` carry the coverage
+points, so ``make coverage`` merges the runs that ``make test`` left and
+repeats only those that are missing or older than their binaries. Lines that
+no legal stimulus can reach are listed in ``dv/coverage/exclusions.tsv``, each
+with its reason and its source text, so the list fails as soon as the RTL
+moves.
 
 .. csv-table::
    :header: Cover point, Meaning

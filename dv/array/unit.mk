@@ -32,14 +32,16 @@ TEST_TARGETS += test-array test-array-slices3 test-array-d5
 # because the generated code takes many minutes at -O2 and the runs are
 # short. The shared header defines KUF_SLOT_W twice, and this build uses
 # neither value. Lint warnings are left to the lint target. Build directory
-# names are <size>_s<link slices>.
+# names are <size>_s<link slices>. The one build serves the tests and
+# coverage, so it carries the coverage points and every run leaves a .dat
+# file in its run folder.
 .PRECIOUS: $(ARRAY_BUILD)/%/libVkuf_tile_array.a
 
 ARRAY_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 
 $(ARRAY_BUILD)/%/libVkuf_tile_array.a: $(ARRAY_RTL) $(ARRAY_CHECKERS) rtl/include/kuf_defs.vh
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --build -j 2 --assert --public-params -Wno-REDEFMACRO -Wno-fatal \
+	$(VERILATOR) --cc --build -j 2 --assert $(COVERAGE_FLAGS) --public-params -Wno-REDEFMACRO -Wno-fatal \
 	    --x-assign unique --x-initial unique \
 	    -Irtl/include --top-module kuf_tile_array \
 	    $(ARRAY_PARAMS_$(firstword $(subst _s, ,$*))) -GLINK_SLICES=$(lastword $(subst _s, ,$*)) \
@@ -49,30 +51,36 @@ $(ARRAY_BUILD)/%/libVkuf_tile_array.a: $(ARRAY_RTL) $(ARRAY_CHECKERS) rtl/includ
 
 $(ARRAY_BUILD)/%/Vkuf_tile_array: $(ARRAY_BUILD)/%/libVkuf_tile_array.a $(ARRAY_MODEL) \
     dv/model/kuf_model.h dv/array/tb_array.cpp
-	$(CXX) $(CXXFLAGS_DV) -faligned-new -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 \
+	$(CXX) $(CXXFLAGS_DV) -faligned-new -DVERILATOR=1 -DVM_COVERAGE=1 -DVM_SC=0 -DVM_TIMING=0 \
 	    -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 \
 	    -I$(@D) -I$(ARRAY_VROOT)/include -I$(ARRAY_VROOT)/include/vltstd -Idv/model \
 	    -o $@ dv/array/tb_array.cpp $(ARRAY_MODEL) \
 	    $(@D)/libVkuf_tile_array.a $(@D)/libverilated.a -pthread -latomic
 
+# Each seed runs in a folder of its own (variant_seed) under the target's runs
 define array_run
 	@for seed in $(2); do \
-	    echo "array $(1) seed $$seed"; \
-	    $(ARRAY_BUILD)/$(1)/Vkuf_tile_array +seed=$$seed $(3) \
+	    $(COVERAGE_RUN) $(RUNS)/$@/$(1)_$$seed $(ARRAY_BUILD)/$(1)/Vkuf_tile_array +seed=$$seed $(3) \
 	        +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done
 endef
 
 .PHONY: test-array test-array-slices3 test-array-d5 test-array-sweep test-array-no-peel
 test-array: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
+	@rm -rf $(RUNS)/$@
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
+	@touch $(RUNS)/$@/.passed
 
 test-array-slices3: $(ARRAY_BUILD)/small_s3/Vkuf_tile_array
+	@rm -rf $(RUNS)/$@
 	$(call array_run,small_s3,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
+	@touch $(RUNS)/$@/.passed
 
 test-array-d5: $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_tile_array
+	@rm -rf $(RUNS)/$@
 	$(call array_run,d5_s0,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
 	$(call array_run,d5_s3,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
+	@touch $(RUNS)/$@/.passed
 
 # Each seed of the sweep is a target of its own, so make -j4 runs them side by side
 ARRAY_SWEEP_S0 := $(addprefix array-sweep-full_s0-,$(ARRAY_SWEEP_SEEDS))

@@ -138,24 +138,27 @@ def case_cover_points(cases):
     return names
 
 
-def harness_counts(runs, cases):
+def harness_counts(folders, cases):
+    """Cover counts summed over every run of every case file, in any build."""
     counts = collections.Counter()
     for path in sorted(glob.glob(os.path.join(cases, "*.txt"))):
         case = os.path.splitext(os.path.basename(path))[0]
-        log = os.path.join(runs, "top_" + case, "run.log")
-        if not os.path.exists(log):
-            raise CoverageError("case %s has no coverage run (%s)" % (case, log))
-        with open(log, encoding="utf-8", errors="replace") as text:
-            lines = text.read().splitlines()
-        cover_lines = [line for line in lines if line.startswith("  cover:")]
-        if len(cover_lines) != 1 or not any(line.startswith("PASS ") for line in lines):
-            raise CoverageError("case %s did not pass with one cover line, see %s" % (case, log))
-        match = HARNESS_COVER.match(cover_lines[0])
-        if not match:
-            raise CoverageError("cover line of %s cannot be parsed: %r" % (case, cover_lines[0]))
-        for item in match.group(1).split():
-            name, value = item.split("=")
-            counts[name] += int(value)
+        logs = [os.path.join(d, "run.log") for d in folders
+                if os.path.basename(d).rsplit(".", 1)[0] == case and "." in os.path.basename(d)]
+        if not logs:
+            raise CoverageError("case %s has no run among the merged tests" % case)
+        for log in logs:
+            with open(log, encoding="utf-8", errors="replace") as text:
+                lines = text.read().splitlines()
+            cover_lines = [line for line in lines if line.startswith("  cover:")]
+            if len(cover_lines) != 1 or not any(line.startswith("PASS ") for line in lines):
+                raise CoverageError("case %s did not pass with one cover line, see %s" % (case, log))
+            match = HARNESS_COVER.match(cover_lines[0])
+            if not match:
+                raise CoverageError("cover line of %s cannot be parsed: %r" % (case, cover_lines[0]))
+            for item in match.group(1).split():
+                name, value = item.split("=")
+                counts[name] += int(value)
     return counts
 
 
@@ -192,7 +195,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--units", required=True, help="run folder prefixes that must be present")
+    parser.add_argument("--tests", required=True,
+                        help="test targets whose run folders under --runs are merged")
     parser.add_argument("--min-line", type=float, required=True)
     parser.add_argument("--min-branch", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
@@ -201,11 +205,16 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    # Runs and their files
-    folders = sorted(d for d in glob.glob(os.path.join(args.runs, "*")) if os.path.isdir(d))
-    for unit in args.units.split():
-        if not any(os.path.basename(d).startswith(unit + "_") for d in folders):
-            raise CoverageError("no coverage run of %s under %s" % (unit, args.runs))
+    # Runs and their files: every listed test must have passed and left runs
+    folders = []
+    for test in args.tests.split():
+        where = os.path.join(args.runs, test)
+        if not os.path.exists(os.path.join(where, ".passed")):
+            raise CoverageError("%s has no passed runs under %s" % (test, where))
+        found = sorted(d for d in glob.glob(os.path.join(where, "*")) if os.path.isdir(d))
+        if not found:
+            raise CoverageError("%s has no run folder under %s" % (test, where))
+        folders += found
     files = []
     for folder in folders:
         found = sorted(glob.glob(os.path.join(folder, "*.dat")))
@@ -287,7 +296,7 @@ def main():
     # Cover points
     plan = plan_cover_points(args.test_plan)
     cases = case_cover_points(args.cases)
-    counts = harness_counts(args.runs, args.cases)
+    counts = harness_counts(folders, args.cases)
     required = sorted(set(plan) | set(cases))
     never = ["harness %s" % name for name in required if not counts[name]]
     never += ["checker %s:%d %s" % (key[0], key[1], key[4]) for key, count in sorted(user.items())

@@ -1,13 +1,12 @@
-#!/bin/sh
-# Runs one test binary in a fresh folder with its log: run.sh FOLDER BINARY ARGUMENTS...
-set -u
+#!/bin/bash
+# Runs one test binary in a fresh folder, keeping its log and coverage file: run.sh FOLDER BINARY ARGUMENTS...
+set -u -o pipefail
 folder=$1
 shift
 rm -rf "$folder"
 mkdir -p "$folder"
-echo "coverage run $(basename "$folder")"
-if ! (cd "$folder" && "$@") > "$folder/run.log" 2>&1; then
-    tail -20 "$folder/run.log"
+echo "run $(basename "$(dirname "$folder")")/$(basename "$folder"): $*"
+if ! (cd "$folder" && "$@") 2>&1 | tee "$folder/run.log"; then
     echo "FAIL $folder: $*"
     exit 1
 fi

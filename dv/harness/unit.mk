@@ -17,8 +17,10 @@ HARNESS_C_DEPS := $(HARNESS_SRC) dv/harness/kuf_tb.h dv/model/kuf_model.h sw/kuf
 # Random initial state of every register and memory without reset. The
 # generated model is large, so it is split into many files at a low
 # optimisation level, and it is only generated again when the RTL changes.
+# The one build serves the tests and coverage, so it carries the coverage
+# points and every case leaves a .dat file in its run folder.
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-HARNESS_VFLAGS := --cc --exe --output-groups 48 --assert \
+HARNESS_VFLAGS  = --cc --exe --output-groups 48 --assert $(COVERAGE_FLAGS) \
                   --x-assign unique --x-initial unique \
                   -Wno-fatal -Wno-lint -Wno-style -Irtl/include rtl/waivers.vlt \
                   -f rtl/kuf_top.f -f rtl/checkers.f --top-module kuf_top \
@@ -66,41 +68,49 @@ HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top
 .PHONY: harness $(HARNESS_TESTS) test-top-slices3
 harness: $(HARNESS_BIN)
 
+# Each case runs in a folder of its own (case.build) under the target's runs:
+# binary, build name, case names, arguments
+define harness_cases
+	@rm -rf $(RUNS)/$@
+	@$(foreach case,$(3),$(COVERAGE_RUN) $(RUNS)/$@/$(case).$(2) $(1) $(4) \
+	    $(ROOT)/$(HARNESS_CASES)/$(case).txt && ) touch $(RUNS)/$@/.passed
+endef
+
 test-top-smoke: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/smoke.txt
+	$(call harness_cases,$(HARNESS_BIN),full,smoke)
 
 test-top-dist-small: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(addprefix $(HARNESS_CASES)/,dist_03.txt dist_05.txt dist_07.txt dist_09.txt)
+	$(call harness_cases,$(HARNESS_BIN),full,dist_03 dist_05 dist_07 dist_09)
 
 test-top-dist-large: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(addprefix $(HARNESS_CASES)/,dist_11.txt dist_13.txt dist_15.txt dist_17.txt)
+	$(call harness_cases,$(HARNESS_BIN),full,dist_11 dist_13 dist_15 dist_17)
 
 test-top-traffic: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/traffic.txt
+	$(call harness_cases,$(HARNESS_BIN),full,traffic)
 
 test-top-reset: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/reset.txt
+	$(call harness_cases,$(HARNESS_BIN),full,reset)
 
 test-top-config: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/config.txt
+	$(call harness_cases,$(HARNESS_BIN),full,config)
 
 test-top-corners: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/corners.txt
+	$(call harness_cases,$(HARNESS_BIN),full,corners)
 
 test-top-overflow: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/overflow.txt $(HARNESS_CASES)/endmark.txt
+	$(call harness_cases,$(HARNESS_BIN),full,overflow endmark)
 
 test-top-review-writeback: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/review_writeback.txt
+	$(call harness_cases,$(HARNESS_BIN),full,review_writeback)
 
 test-top-review-config: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/review_config.txt
+	$(call harness_cases,$(HARNESS_BIN),full,review_config)
 
 test-top-review-stagger: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/review_stagger.txt
+	$(call harness_cases,$(HARNESS_BIN),full,review_stagger)
 
 test-top-review-frames: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/review_frames.txt
+	$(call harness_cases,$(HARNESS_BIN),full,review_frames)
 
 # The build of distance 5 and W = 10: its own distances, and sets beyond it.
 # Its 16 round slots per stream hold fewer rounds than the cases send back to
@@ -108,15 +118,15 @@ test-top-review-frames: $(HARNESS_BIN)
 HARNESS_D5_SPACING := +round_spacing=575
 
 test-top-d5-dist: $(HARNESS_D5_BIN)
-	$(HARNESS_D5_BIN) $(HARNESS_D5_SPACING) $(addprefix $(HARNESS_CASES)/,dist_03.txt dist_05.txt)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,dist_03 dist_05,$(HARNESS_D5_SPACING))
 
 test-top-d5-limit: $(HARNESS_D5_BIN)
-	$(HARNESS_D5_BIN) $(HARNESS_D5_SPACING) $(HARNESS_CASES)/build_limit.txt
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,build_limit,$(HARNESS_D5_SPACING))
 
 # Same seeds with three retiming slices per link, a second model build, so
 # it stays outside CI
 test-top-slices3: $(HARNESS_SLICES3_BIN)
-	$(HARNESS_SLICES3_BIN) $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt))
+	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,$(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt)))))
 
 TEST_TARGETS += $(HARNESS_TESTS)
 
@@ -131,6 +141,6 @@ LINT_WAIVERS_kuf_top_d5 := dv/harness/lint_d5.vlt
 # Write-back bound and output rate with ingest at full rate
 .PHONY: test-top-writeback-full-rate
 test-top-writeback-full-rate: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/writeback_full_rate.txt
+	$(call harness_cases,$(HARNESS_BIN),full,writeback_full_rate)
 
 TEST_TARGETS += test-top-writeback-full-rate
