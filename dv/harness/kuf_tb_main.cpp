@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "kuf_noise.h"
 #include "kuf_regs.h"
 #include "kuf_tb.h"
 
@@ -736,65 +737,6 @@ void CaseRunner::report_breakdown(uint64_t target) const {
   }
 }
 
-// Shots of the model's accuracy run: same sampler, seed and order
-namespace {
-
-class AccuracySource {
- public:
-  AccuracySource(int distance, double p, uint64_t seed)
-      : geometry_(distance), d_(distance), p_(p), rng_(seed) {
-    reset();
-  }
-  void reset() {
-    errors_[0].assign(d_ * d_, 0);
-    errors_[1].assign(d_ * d_, 0);
-  }
-  // errors_[0] are Z errors (X graph), errors_[1] X errors (Z graph)
-  kuf::RoundInput round(bool final) {
-    kuf::RoundInput in;
-    if (!final) {
-      for (int b = 0; b < 2; ++b) {
-        for (auto& e : errors_[b]) e ^= unit_(rng_) < p_;
-      }
-    }
-    in.x = syndrome(kuf::Basis::X, errors_[0]);
-    in.z = syndrome(kuf::Basis::Z, errors_[1]);
-    if (!final) {
-      for (auto& bit : in.x) bit ^= unit_(rng_) < p_;
-      for (auto& bit : in.z) bit ^= unit_(rng_) < p_;
-    }
-    in.final = final;
-    return in;
-  }
-  const std::vector<uint8_t>& z_errors() const { return errors_[0]; }
-  const std::vector<uint8_t>& x_errors() const { return errors_[1]; }
-
- private:
-  std::vector<uint8_t> syndrome(kuf::Basis basis, const std::vector<uint8_t>& errors) const {
-    kuf::TileBits bits;
-    for (int r = 0; r < d_; ++r) {
-      for (int c = 0; c < d_; ++c) {
-        if (!errors[r * d_ + c]) continue;
-        for (int t : geometry_.tiles_of_position(geometry_.array_position(basis, r, c))) {
-          bits.flip(t);
-        }
-      }
-    }
-    std::vector<uint8_t> out(geometry_.code_tiles());
-    for (int i = 0; i < geometry_.code_tiles(); ++i) out[i] = bits[geometry_.tile_of_index(i)];
-    return out;
-  }
-
-  kuf::Geometry geometry_;
-  int d_;
-  double p_;
-  std::mt19937_64 rng_;
-  std::uniform_real_distribution<double> unit_{0.0, 1.0};
-  std::vector<uint8_t> errors_[2];
-};
-
-}  // namespace
-
 // Shots of d noisy rounds and a perfect final round, as many as the budget allows
 void CaseRunner::step_accuracy(const Step& step) {
   const kuf::Config& config = has_pending_ ? pending_ : active_;
@@ -808,7 +750,7 @@ void CaseRunner::step_accuracy(const Step& step) {
   expect(config.window == 2 * d && config.basis == kuf::Basis::Both && !config.code_capacity &&
              !config.erasure && config.streams == 1,
          "the accuracy shots need W = 2d, basis both, phenomenological, one stream");
-  AccuracySource source(d, p, seed);
+  kuf::NoisyStream source(d, p, seed);  // the sampler, seed and order of the model's accuracy run
   const auto wall_start = std::chrono::steady_clock::now();
   auto elapsed = [&]() {
     return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
