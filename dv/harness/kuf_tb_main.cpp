@@ -86,6 +86,7 @@ class CaseRunner {
   uint64_t drain_limit_ = 3000000;
   uint32_t last_overflow_ = 0;
   long round_spacing_ = 0;  // +round_spacing=N: run steps without their own spacing
+  std::string defs_path_ = "rtl/include/kuf_defs.vh";  // +defs=FILE: the shared definitions
   int current_line_ = 0;
   std::vector<std::string> deferred_;
   double minutes_override_ = -1.0;
@@ -131,10 +132,13 @@ CaseRunner::CaseRunner(const std::string& path, int argc, char** argv) : path_(p
   // A build with fewer round slots than a case's back-to-back rounds needs
   // the rounds spread out, or it drops them for overflow.
   const std::string spacing_arg = "+round_spacing=";
+  const std::string defs_arg = "+defs=";
   for (int i = 1; i < argc; ++i) {
     const std::string word = argv[i];
     if (word.compare(0, spacing_arg.size(), spacing_arg) == 0) {
       round_spacing_ = std::stol(word.substr(spacing_arg.size()));
+    } else if (word.compare(0, defs_arg.size(), defs_arg) == 0) {
+      defs_path_ = word.substr(defs_arg.size());
     }
   }
   tb_ = std::make_unique<Harness>(seed_, argc, argv);
@@ -642,7 +646,7 @@ void CaseRunner::check_worst_decode() {
                                       std::to_string(order.size()) + " windows left");
   if (windows == 0) return;
   expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
-  const tb::DepthConstants depths = tb::read_depths("rtl/include/kuf_defs.vh", tb::build_size());
+  const tb::DepthConstants depths = tb::read_depths(defs_path_, tb::build_size());
   uint64_t longest_upper = 0;
   uint64_t longest_lower = 0;
   size_t longest_at = 0;

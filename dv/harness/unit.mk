@@ -67,7 +67,8 @@ HARNESS_FAST_THREADS ?= 2
 
 $(HARNESS_BUILD)/obj_fast/.generated: $(HARNESS_RTL_DEPS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(HARNESS_VFLAGS) --threads $(HARNESS_FAST_THREADS) --Mdir $(HARNESS_BUILD)/obj_fast
+	$(VERILATOR) $(filter-out $(COVERAGE_FLAGS),$(HARNESS_VFLAGS)) --threads $(HARNESS_FAST_THREADS) \
+	  --Mdir $(HARNESS_BUILD)/obj_fast
 	@touch $@
 
 $(HARNESS_FAST_BIN): $(HARNESS_BUILD)/obj_fast/.generated $(HARNESS_C_DEPS)
@@ -90,7 +91,8 @@ harness: $(HARNESS_BIN)
 define harness_cases
 	@rm -rf $(RUNS)/$@
 	@$(foreach case,$(3),$(COVERAGE_RUN) $(RUNS)/$@/$(case).$(2) $(1) $(4) \
-	    $(ROOT)/$(HARNESS_CASES)/$(case).txt && ) touch $(RUNS)/$@/.passed
+	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(ROOT)/$(HARNESS_CASES)/$(case).txt && ) \
+	  touch $(RUNS)/$@/.passed
 endef
 
 test-top-smoke: $(HARNESS_BIN)
@@ -154,13 +156,13 @@ ACCURACY_MINUTES ?= 30
 .PHONY: target-latency-d17 target-latency-d9x4 target-accuracy-rtl
 
 test-top-target-d17: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/target_d17_short.txt
+	$(call harness_cases,$(HARNESS_BIN),full,target_d17_short)
 
 test-top-overflow-d17: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/overflow_d17.txt
+	$(call harness_cases,$(HARNESS_BIN),full,overflow_d17)
 
 test-top-overflow-d9x4: $(HARNESS_BIN)
-	$(HARNESS_BIN) $(HARNESS_CASES)/overflow_d9x4.txt
+	$(call harness_cases,$(HARNESS_BIN),full,overflow_d9x4)
 
 target-latency-d17: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17.txt
