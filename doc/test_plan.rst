@@ -310,17 +310,19 @@ checkers were on throughout.
 .. csv-table::
    :header: Target, Windows, Latency p50 / p99 / max (cycles), DROP_OVF, Records, State
 
-   target-latency-d17, "117 (234 per basis)", "1,179 / 1,551 / 1,586", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,416 cycles"
+   target-latency-d17, "117 (234 per basis)", "1,145 / 1,518 / 1,553", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,366 cycles, on the stepped tile with the full-rate output"
    target-latency-d9x4, "1,241 measured (2,482 per basis)", "495 / 797 / 1,001", 0, "22,292, bit-exact", "stopped unfinished at 11,200 of 80,000 rounds (about 2,800 per stream), 1,610,813 cycles"
    target-accuracy-rtl, "3,511 (7,022 per basis)", none, 0, "44,916, bit-exact", "passed within 20 minutes per distance: 348 shots at d = 9 and 3,163 at d = 5 of 50,000 each, every residual clean"
 
 Both latency runs stayed below the 2,000-cycle target, the four-stream one
 only over the part it reached, and its figures are from its last progress
-line. The accuracy rates (1.4e-3 at d = 5 and 8.0e-5 at d = 9) come from the
-model over all 50,000 shots per distance. At distance 17
-the latency splits as follows (p50 / p99 in cycles): 555 / 754 from the last
-round to the end of the first X record, 128 / 128 for the X records, 386 /
-614 until the end of the first Z record, and 128 / 128 for the Z records.
+line. The four-stream and accuracy runs were made on the design before the
+stepped tile and the full-rate output. The accuracy rates (1.4e-3 at d = 5
+and 8.0e-5 at d = 9) come from the model over all 50,000 shots per distance.
+At distance 17 the latency splits as follows (p50 / p99 in cycles): 554 /
+753 from the last round to the end of the first X record, 96 / 96 for the X
+records, 418 / 646 until the end of the first Z record, and 96 / 96 for the
+Z records.
 WORST_CYC read 776 (window 107, an X window with two growth steps), inside
 the bracket of that window.
 
