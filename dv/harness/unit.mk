@@ -137,7 +137,7 @@ test-top-review-frames: $(HARNESS_BIN)
 HARNESS_D5_SPACING := +round_spacing=575
 
 test-top-d5-dist: $(HARNESS_D5_BIN)
-	$(call harness_cases,$(HARNESS_D5_BIN),d5,dist_03 dist_05,$(HARNESS_D5_SPACING))
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,dist_03 dist_05 overflow,$(HARNESS_D5_SPACING))
 
 test-top-d5-limit: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,build_limit,$(HARNESS_D5_SPACING))
