@@ -138,7 +138,23 @@ def case_cover_points(cases):
     return names
 
 
-def harness_counts(folders, cases):
+def read_outside(path, cases):
+    """Case files left out of the merged run, each of which must exist and carry a reason."""
+    outside = set()
+    with open(path, encoding="utf-8") as text:
+        for line in text:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                raise CoverageError("outside case line without a reason: %r" % line)
+            if not os.path.exists(os.path.join(cases, fields[0] + ".txt")):
+                raise CoverageError("outside case %s has no case file" % fields[0])
+            outside.add(fields[0])
+    return outside
+
+
+def harness_counts(folders, cases, outside):
     """Cover counts summed over every run of every case file, in any build."""
     counts = collections.Counter()
     for path in sorted(glob.glob(os.path.join(cases, "*.txt"))):
@@ -146,6 +162,8 @@ def harness_counts(folders, cases):
         logs = [os.path.join(d, "run.log") for d in folders
                 if os.path.basename(d).rsplit(".", 1)[0] == case and "." in os.path.basename(d)]
         if not logs:
+            if case in outside:
+                continue
             raise CoverageError("case %s has no run among the merged tests" % case)
         for log in logs:
             with open(log, encoding="utf-8", errors="replace") as text:
@@ -202,6 +220,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--test-plan", required=True)
     parser.add_argument("--cases", required=True)
+    parser.add_argument("--outside", required=True,
+                        help="case files that no merged test runs, with reasons")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
@@ -296,7 +316,7 @@ def main():
     # Cover points
     plan = plan_cover_points(args.test_plan)
     cases = case_cover_points(args.cases)
-    counts = harness_counts(folders, args.cases)
+    counts = harness_counts(folders, args.cases, read_outside(args.outside, args.cases))
     required = sorted(set(plan) | set(cases))
     never = ["harness %s" % name for name in required if not counts[name]]
     never += ["checker %s:%d %s" % (key[0], key[1], key[4]) for key, count in sorted(user.items())

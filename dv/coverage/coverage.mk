@@ -73,7 +73,7 @@ coverage-report:
 	    --tests "$(addprefix coverage-run-,$(COVERAGE_UNITS)) $(COVERAGE_TESTS)" \
 	    --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) \
 	    --exclusions dv/coverage/exclusions.tsv --test-plan doc/test_plan.rst \
-	    --cases $(HARNESS_CASES)
+	    --cases $(HARNESS_CASES) --outside dv/coverage/outside_cases.tsv
 
 # Top-level cases that only coverage runs
 coverage-top-extra: $(HARNESS_BIN)
