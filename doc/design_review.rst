@@ -16,7 +16,7 @@ kept by their units, and their results are not recorded in this table.
    :header: No., Failing case, Severity, Fix, Covered by
    :widths: 4, 34, 10, 26, 26
 
-   1, "A phase ends on stale quiet: the completion root still shows the previous phase's quiet tail, or a parity toggle or a token in a tree node is not yet visible, so ODD ends before any tile saw it. Three odd clusters with roots 5, 30 and 50 that merge in one growth step leave root 5 with parity 0, and PEEL runs on an odd cluster.", wrong result, "The quiet count starts broadcast + pipeline + completion depth cycles after each command, and token-tree nodes and every issued toggle count as active until they have passed the target tile.", "test-top-corners (every stabilizer fires, passes); test-top-slices3 (three retiming slices, the eight distance cases on the same seeds, passed when run by hand, not in CI). test-array and test-array-slices3 (the chain merge 5-30-50 and every stabilizer firing on a 10 x 4 x 12 array, same seeds, pass). The window manager's checker is on in test-wm and at the top level."
+   1, "A phase ends on stale quiet: the completion root still shows the previous phase's quiet tail, or a parity toggle or a token in a tree node is not yet visible, so ODD ends before any tile saw it. Three odd clusters with roots 5, 30 and 50 that merge in one growth step leave root 5 with parity 0, and PEEL runs on an odd cluster.", wrong result, "The quiet count starts broadcast + pipeline + completion depth cycles after each command, and token-tree nodes and every issued toggle count as active until they have passed the target tile.", "test-top-corners (every stabilizer fires, passes); test-top-slices3-corners in CI (three retiming slices per link, the corner cases on the same seed) and test-top-slices3 outside CI (the eight distance cases on the same seeds). test-array and test-array-slices3 (the chain merge 5-30-50 and every stabilizer firing on a 10 x 4 x 12 array, same seeds, pass). The window manager's checker is on in test-wm and at the top level."
    2, "The peeling engine enqueues a vertex twice when several reads are in flight. In the 4-cycle 17-10-18-26 both reads of 10 and 26 return 18 as unvisited, and the reverse pass emits edges with syndrome {9, 17} instead of {17, 18}.", wrong result, "Each candidate is checked against the IDs enqueued since its read was issued, and the min tree is sampled only after every outstanding mark has landed.", "test-top-dist-small, test-top-dist-large and test-top-traffic, bit-exact against the model (pass). The directed 4-cycle and ladder clusters and the no-revisit assertion are in the peeling engine's unit test, not run for this table."
    3, "The stagger is lost after the first window: first windows of 18, 16, 14 and 12 layers each commit 9, so all four streams fall due together from the second window on and the last stream misses the latency target.", target missed, "The first window keeps a full buffer region: it is W - k layers and commits W/2 - k.", "test-top-traffic and test-top-review-stagger (four streams, STAGGER read back and followed by the model, pass). make target-latency-d9x4 (four streams at distance 9, starts offset by different amounts) ran 11,200 of its 80,000 rounds before it was stopped: no drop, p99 797 cycles, bit-exact. The full run has not been made."
    4, "The end of run is not stored with the rounds. A final round dropped on overflow, or a final packet one word short, leaves the next run's first round XORed with the old run, and a window spans two runs.", "wrong result, lost data", "Every buffered round carries an end-of-run bit and windows are cut there. A dropped final packet clears the reference and marks the newest buffered round of the stream as end of run.", "test-top-overflow (finals inside the dropped rounds) and test-top-config (a short final packet), both pass."

@@ -68,6 +68,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-writeback-full-rate, writeback_full_rate.txt, "back-to-back packets on four streams at distance 9 with erasure while windows load and commit (mask, then logical output, then output backpressure p = 0.4), then one stream at distance 11 without erasure, whose rows want every ingest cycle; the buffer checker asserts the write-back bound on every write-back"
    test-top-d5-dist, "dist_03.txt, dist_05.txt, overflow.txt", "the harness built at distance 5 with W = 10 (16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d5-limit, build_limit.txt, "on the distance-5 build, distance 7 and W = 12 refused with BAD_CONFIG and the old configuration kept"
+   test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
    test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"

@@ -144,6 +144,13 @@ test-top-d5-limit: $(HARNESS_D5_BIN)
 
 # Same seeds with three retiming slices per link, a second model build, so
 # it stays outside CI
+# Three retiming slices per link on the corner cases, in CI; the distance
+# cases with three slices stay outside it
+HARNESS_TESTS += test-top-slices3-corners
+
+test-top-slices3-corners: $(HARNESS_SLICES3_BIN)
+	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,corners)
+
 test-top-slices3: $(HARNESS_SLICES3_BIN)
 	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,$(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt)))))
 
