@@ -21,13 +21,24 @@ Unit tests
    test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants"
    test-tile, vertex tile, "every phase on one tile or a few tiles against hand-derived states, link handshake"
    test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
-   test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34"
+   test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34, every token root inside the loaded layers"
    test-array-slices3, tile array, "the same seeds as test-array with three retiming slices per link"
    test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
    test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure, one beat per cycle over every window with ``m_axis_tready`` held high"
    test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound"
    test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
    test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service"
+
+Two array targets break the PEEL rule of the specification (Decode) on
+purpose and stay outside CI. ``make test-array-no-peel`` runs the random
+cases without PEEL and stops at the array checker's rule.
+``make test-array-no-peel-case`` builds the array with a copy of the checker
+that lacks the rule. On the random initial layer store it decodes a lone
+defect in one layer and then, with no PEEL, an empty window of 6 layers
+configured with its LOAD, and after a second lone defect an empty window of
+12 layers configured four cycles ahead of its LOAD. Both deep windows fail
+with tokens for roots outside their loaded layers. This is the known issue,
+and the case will pass once the tile no longer depends on the order.
 
 Top-level tests
 ---------------

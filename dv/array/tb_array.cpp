@@ -106,6 +106,7 @@ void set_wide(Port& port, int bit) {
 struct Case {
   std::string name;
   kuf::WindowSpec spec;
+  int cfg_lead = 0;
 };
 
 class Bench {
@@ -131,7 +132,14 @@ class Bench {
     reports_ = 0;
     name_ = c.name;
     kuf::WindowDecoder model(c.spec, false);
+
+    // A skipped PEEL leaves every tile in MERGE, where the tiles take turns
+    // between the scan and the parity probe each cycle from the last command
+    // on. We move the LOAD onto a scan turn so the no-PEEL case does not
+    // depend on the length of the decode before it.
+    if (skip_peel_ && ((cycle_ + cfg_lead_ - last_command_) % 2) == 0) step();
     configure(c.spec);
+    for (int i = 0; i < cfg_lead_; ++i) step();
 
     model.load();
     if (!load(c.spec, tight)) return false;
@@ -208,6 +216,7 @@ class Bench {
   }
 
   void configure(const kuf::WindowSpec& spec) {
+    layers_ = spec.layers;
     top_->cfg_distance = spec.distance;
     top_->cfg_layers = spec.layers;
     top_->cfg_commit_layers = spec.commit_layers;
@@ -261,6 +270,10 @@ class Bench {
         if (std::strcmp(what, "MERGE") != 0) {
           fail("%s: token for root %d, tokens belong to MERGE only", what, root);
         }
+        if (root != 0 && (root - 1) / ARRAY_TILES >= layers_) {
+          fail("%s: token for root %d in layer %d, the window loads %d layers", what, root,
+               (root - 1) / ARRAY_TILES, layers_);
+        }
         if (root != 0) toggles.push_back(root);
       }
       bool toggled = false;
@@ -294,6 +307,7 @@ class Bench {
     top_->cmd_valid = 1;
     top_->cmd_code = code;
     const uint64_t issued = cycle_;
+    last_command_ = issued;
     step();
     static const char* names[] = {"NOP", "LOAD", "MERGE", "ODD", "GROW", "PEEL"};
     if (verbose_) {
@@ -523,9 +537,12 @@ class Bench {
  private:
   long peel_edges_ = 0;
   bool end_odd_ = false;
+  int layers_ = 0;
+  uint64_t last_command_ = 0;
 
  public:
   bool skip_peel_ = false;
+  int cfg_lead_ = 0;
   bool verbose_ = false;
   std::string name_;
 };
@@ -801,6 +818,31 @@ std::vector<Case> directed_cases() {
   return cases;
 }
 
+// LOAD straight after a decode with no PEEL, into a window deeper than any
+// since power-up. The layer store starts from random values, and the lone
+// defect's ODD copies the parity column of every layer into the busy column.
+// The first deep window is configured with its LOAD, the second four cycles
+// ahead of it, the way the window manager sets the configuration before it
+// loads.
+std::vector<Case> no_peel_cases() {
+  const int distance = std::min(9, max_distance_of_array());
+  const kuf::Geometry g(3);
+  kuf::WindowSpec lone = empty_window(3, 1, 1, true, true);
+  lone.defects[0].set(g.tile_of_index(g.code_tiles() / 2));
+  const int shallow = std::min(6, ARRAY_LAYERS);
+  const kuf::WindowSpec deep_first = empty_window(distance, shallow, 1, false, false);
+  const kuf::WindowSpec deep_second = empty_window(distance, ARRAY_LAYERS, 1, false, false);
+  std::vector<Case> cases;
+  cases.push_back({"lone defect d3 L1", lone});
+  cases.push_back({"no PEEL, empty L" + std::to_string(shallow) + ", configured with LOAD",
+                   deep_first, 0});
+  cases.push_back({"lone defect d3 L1", lone});
+  cases.push_back({"no PEEL, empty L" + std::to_string(ARRAY_LAYERS) +
+                       ", configured 4 cycles ahead",
+                   deep_second, 4});
+  return cases;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -813,6 +855,7 @@ int main(int argc, char** argv) {
   bool directed = true;
   bool reset_each = false;
   bool skip_peel = false;
+  bool no_peel_case = false;
   bool tight_all = false;
   bool verbose = false;
   bool every_distance = false;
@@ -824,6 +867,7 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[i], "+no_directed")) directed = false;
     if (!std::strcmp(argv[i], "+reset_each")) reset_each = true;
     if (!std::strcmp(argv[i], "+skip_peel")) skip_peel = true;
+    if (!std::strcmp(argv[i], "+no_peel_case")) no_peel_case = true;
     if (!std::strcmp(argv[i], "+tight")) tight_all = true;
     if (!std::strcmp(argv[i], "+verbose")) verbose = true;
     if (!std::strcmp(argv[i], "+every_distance")) every_distance = true;
@@ -842,6 +886,13 @@ int main(int argc, char** argv) {
               ACC_LATENCY, MIN_DEPTH, static_cast<unsigned long long>(seed));
 
   std::vector<Case> cases;
+  if (no_peel_case) {
+    cases = no_peel_cases();
+    skip_peel = true;
+    directed = false;
+    random_cases = 0;
+    tight_all = true;
+  }
   if (directed) {
     for (const Case& c : directed_cases()) {
       if (c.spec.distance > max_distance_of_array()) continue;
@@ -889,6 +940,7 @@ int main(int argc, char** argv) {
       std::fflush(stdout);
     }
     const uint64_t start = bench.cycle();
+    bench.cfg_lead_ = c.cfg_lead;
     bool ok = false;
     try {
       ok = bench.run_case(c, tight_all || (cases_run % 2) == 0);

@@ -22,8 +22,15 @@ ARRAY_D5_ARGS     := +cases=30 +max_distance=5 +max_layers=10
 ARRAY_SWEEP_ARGS  := +cases=8 +every_distance +max_distance=17 +max_layers=34
 
 # Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
-# in between, receives parity tokens from unloaded layers.
-ARRAY_NO_PEEL_ARGS := $(ARRAY_RUN_ARGS) +skip_peel
+# in between, receives parity tokens from unloaded layers. The random run
+# stops at the checker's PEEL rule. The directed case runs on a copy of the
+# checker without that rule (build variant nopeel), so the testbench sees the
+# stale tokens themselves.
+ARRAY_NO_PEEL_ARGS    := $(ARRAY_RUN_ARGS) +skip_peel
+ARRAY_PARAMS_nopeel   := $(ARRAY_PARAMS_small)
+ARRAY_NO_PEEL_CHECKER := $(ARRAY_BUILD)/nopeel_checker/kuf_array_checker.sv
+ARRAY_CHECKERS_nopeel := $(ARRAY_NO_PEEL_CHECKER) $(filter-out %/kuf_array_checker.sv,$(ARRAY_CHECKERS))
+array_checkers = $(or $(ARRAY_CHECKERS_$(1)),$(ARRAY_CHECKERS))
 
 TEST_TARGETS += test-array test-array-slices3 test-array-d5
 
@@ -46,7 +53,16 @@ $(ARRAY_BUILD)/%/libVkuf_tile_array.a: $(ARRAY_RTL) $(ARRAY_CHECKERS) rtl/includ
 	    $(ARRAY_PARAMS_$(firstword $(subst _s, ,$*))) -GLINK_SLICES=$(lastword $(subst _s, ,$*)) \
 	    -Mdir $(@D) -CFLAGS "-std=c++17" \
 	    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	    -f rtl/kuf_tile_array.f $(ARRAY_CHECKERS)
+	    -f rtl/kuf_tile_array.f $(call array_checkers,$(firstword $(subst _s, ,$*)))
+
+$(ARRAY_BUILD)/nopeel_s0/libVkuf_tile_array.a: $(ARRAY_NO_PEEL_CHECKER)
+
+# The copy must differ from the checker, or the case would stop at the rule
+$(ARRAY_NO_PEEL_CHECKER): rtl/checkers/kuf_array_checker.sv
+	@mkdir -p $(@D)
+	sed '/^  a_peel_before_load :/,/else \$$error/d' $< > $@
+	@grep -q 'a_peel_before_load' $< && ! grep -q 'a_peel_before_load' $@ || \
+	    { echo "nopeel checker: the PEEL rule was not found and removed"; rm -f $@; exit 1; }
 
 $(ARRAY_BUILD)/%/Vkuf_tile_array: $(ARRAY_BUILD)/%/libVkuf_tile_array.a $(ARRAY_MODEL) \
     dv/model/kuf_model.h dv/array/tb_array.cpp
@@ -64,7 +80,8 @@ define array_run
 	done
 endef
 
-.PHONY: test-array test-array-slices3 test-array-d5 test-array-sweep test-array-no-peel
+.PHONY: test-array test-array-slices3 test-array-d5 test-array-sweep test-array-no-peel \
+    test-array-no-peel-case
 test-array: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 	@rm -rf $(RUNS)/$@
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
@@ -97,3 +114,8 @@ test-array-sweep: $(ARRAY_SWEEP_S0) $(ARRAY_SWEEP_S3)
 
 test-array-no-peel: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_NO_PEEL_ARGS))
+
+test-array-no-peel-case: $(ARRAY_BUILD)/nopeel_s0/Vkuf_tile_array
+	@rm -rf $(RUNS)/$@
+	$(call array_run,nopeel_s0,$(ARRAY_SEEDS),+no_peel_case)
+	@touch $(RUNS)/$@/.passed
