@@ -133,6 +133,16 @@ seen to end the next window's MERGE with parity set on roots that hold no
 defect. The window manager always issues PEEL first, and the array checker
 asserts the order.
 
+The cause lies in the tile's busy column. Every ODD command copies the
+parity bits of every layer into it, and no scan reaches a layer at or above
+``cfg_layers``, so such a layer keeps busy bits set over the words that an
+older window or power-up left there until PEEL clears the column. Without
+PEEL the tiles are still in MERGE when the next window's ``cfg_layers``
+arrives (with the LOAD or ahead of it), and if that window is deeper, the
+merge scan takes these stale vertices and reports tokens for their stale
+roots, which reach the window manager in the next MERGE. PEEL returns the
+tiles to idle and clears the busy column before the configuration changes.
+
 LOAD
 ~~~~
 
