@@ -190,17 +190,26 @@ changes. The distance is held from LOAD to the end of PEEL and a LOAD takes
 ``CMD_DEPTH`` cycles (at least one) to reach a tile, so the flags are always
 settled before a tile uses them.
 
-.. csv-table::
-   :header: Decoder output, Per, Set when
+The role flags are control state and reset low with ``rst_n``. A tile whose
+flags are all low sees itself outside the code, so every port is off and it
+can neither send nor take an edge while the array comes out of reset. The
+flags pick up the distance at the first clock edge after reset is released,
+which is the same edge at which the first level of the command tree can take
+a LOAD, so the first LOAD still finds them settled. The access selects have
+no reset, because a tile reads them only together with the access valid of
+the command tree, which is reset.
 
-   row_code, row, ``r <= d``
-   row_north, row, ``1 <= r <= d`` (the north data row exists)
-   row_south, row, ``r <= d - 1`` (the south data row exists)
-   column_code, column, ``c <= d - 1``
-   column_west, column, ``c >= 2`` (the west far end lies inside the code)
-   column_east, column, ``c <= d - 2`` (the east far end lies inside the code)
-   acc_row, row, ``acc_tile`` lies in ``[r * SLOTS, (r + 1) * SLOTS)``
-   acc_slot, slot, ``acc_tile - r * SLOTS`` equals the slot
+.. csv-table::
+   :header: Decoder output, Per, Set when, Reset
+
+   row_code, row, ``r <= d``, 0
+   row_north, row, ``1 <= r <= d`` (the north data row exists), 0
+   row_south, row, ``r <= d - 1`` (the south data row exists), 0
+   column_code, column, ``c <= d - 1``, 0
+   column_west, column, ``c >= 2`` (the west far end lies inside the code), 0
+   column_east, column, ``c <= d - 2`` (the east far end lies inside the code), 0
+   acc_row, row, ``acc_tile`` lies in ``[r * SLOTS, (r + 1) * SLOTS)``, none
+   acc_slot, slot, ``acc_tile - r * SLOTS`` equals the slot, none
 
 The access selects travel ``CMD_DEPTH`` registers like the access fields of
 the command tree. The first register holds the row select, so the slot

@@ -1,9 +1,9 @@
 `include "kuf_defs.vh"
 
 // Position decode of the tile array, shared by a whole row or column of
-// tiles. The port roles follow the configured distance one cycle after it
-// changes, so they are settled by the time a LOAD issued with it reaches a
-// tile through the command tree. The access target is split
+// tiles. The port roles are off during reset and follow the configured
+// distance one cycle after it changes, so they are settled by the time a
+// LOAD issued with it reaches a tile through the command tree. The access target is split
 // into a row select and a slot select that reach the tiles DEPTH cycles
 // after the request, together with the access fields of the command tree.
 module kuf_tile_decode #(
@@ -12,6 +12,7 @@ module kuf_tile_decode #(
     parameter DEPTH = 4
 ) (
     input  wire                   clk,
+    input  wire                   rst_n,
     input  wire [`KUF_DIST_W-1:0] cfg_distance,
     input  wire [`KUF_TILE_W-1:0] acc_tile,
     output wire [       ROWS-1:0] row_code,
@@ -28,7 +29,8 @@ module kuf_tile_decode #(
   localparam COLUMNS = 2 * SLOTS;
   localparam SELECT_W = ROWS + SLOTS;
 
-  // Roles per row and per plaquette column (index COLUMN - 1)
+  // Roles per row and per plaquette column (index COLUMN - 1). They reset to
+  // off, which every tile reads as outside the code with no edge on any port.
   reg [ROWS-1:0] row_code_reg;
   reg [ROWS-1:0] row_north_reg;
   reg [ROWS-1:0] row_south_reg;
@@ -55,9 +57,15 @@ module kuf_tile_decode #(
       localparam [TILE_W:0] NEXT = (row + 1) * SLOTS;
 
       always @(posedge clk) begin
-        row_code_reg[row]  <= ROW <= {1'b0, cfg_distance};
-        row_north_reg[row] <= (row >= 1) && (ROW <= {1'b0, cfg_distance});
-        row_south_reg[row] <= ROW + 1'b1 <= {1'b0, cfg_distance};
+        if (!rst_n) begin
+          row_code_reg[row]  <= 1'b0;
+          row_north_reg[row] <= 1'b0;
+          row_south_reg[row] <= 1'b0;
+        end else begin
+          row_code_reg[row]  <= ROW <= {1'b0, cfg_distance};
+          row_north_reg[row] <= (row >= 1) && (ROW <= {1'b0, cfg_distance});
+          row_south_reg[row] <= ROW + 1'b1 <= {1'b0, cfg_distance};
+        end
       end
 
       // Access row: the target tile number lies in [row * SLOTS, (row + 1) * SLOTS)
@@ -69,9 +77,15 @@ module kuf_tile_decode #(
       localparam [`KUF_DIST_W:0] COLUMN = column;
 
       always @(posedge clk) begin
-        column_code_reg[column-1] <= COLUMN + 1'b1 <= {1'b0, cfg_distance};
-        column_west_reg[column-1] <= column >= 2;
-        column_east_reg[column-1] <= COLUMN + 6'd2 <= {1'b0, cfg_distance};
+        if (!rst_n) begin
+          column_code_reg[column-1] <= 1'b0;
+          column_west_reg[column-1] <= 1'b0;
+          column_east_reg[column-1] <= 1'b0;
+        end else begin
+          column_code_reg[column-1] <= COLUMN + 1'b1 <= {1'b0, cfg_distance};
+          column_west_reg[column-1] <= column >= 2;
+          column_east_reg[column-1] <= COLUMN + 6'd2 <= {1'b0, cfg_distance};
+        end
       end
     end
 

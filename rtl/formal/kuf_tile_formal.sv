@@ -76,6 +76,7 @@ module kuf_tile_formal #(
       .DEPTH(1)
   ) u_decode (
       .clk         (clk),
+      .rst_n       (rst_n),
       .cfg_distance(cfg_distance),
       .acc_tile    (acc_tile),
       .row_code    (row_code),
