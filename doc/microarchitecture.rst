@@ -213,9 +213,13 @@ the command tree, which is reset.
 
 The access selects travel ``CMD_DEPTH`` registers like the access fields of
 the command tree. The first register holds the row select, so the slot
-subtraction starts from a register, and the remaining ones only delay. The
-array gives each tile the row selects of its own row and the rows above and
-below, and the slot selects of its own slot and its west and east far slots
+subtraction starts from a register, and the remaining ones only delay. An
+array of four tiles or fewer (the 4 x 1 array of a distance-3 build) has one
+level, so there the row and slot selects are both worked out from
+``acc_tile`` in one cycle and registered once. ``make test-array-d3`` runs
+that case outside CI (see "Unit tests" in the test plan). The array gives
+each tile the row selects of its own row and the rows above and below, and
+the slot selects of its own slot and its west and east far slots
 (``slot - 1 + (r even)`` and ``slot + (r even)``). Rows and slots past the edge
 of the array read zero. ``make synth-array`` times the decoder together with
 the rest of the array.

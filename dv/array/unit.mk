@@ -9,9 +9,11 @@ ARRAY_MODEL    := dv/model/kuf_window.cpp dv/model/kuf_model.cpp
 # CI runs a 10 x 4 x 12 array (distance 9 and below) and the 6 x 2 x 10
 # array of the distance-5 build (distances 3 and 5); the sweep runs the full
 # 18 x 8 x 34 array at every odd distance from 3 to 17, whose model build
-# takes many minutes.
+# takes many minutes. The 4 x 1 x 6 array of a distance-3 build is the only
+# one whose trees are one level deep.
 ARRAY_PARAMS_small := -GROWS=10 -GSLOTS=4 -GLAYERS=12
 ARRAY_PARAMS_d5    := -GROWS=6 -GSLOTS=2 -GLAYERS=10
+ARRAY_PARAMS_d3    := -GROWS=4 -GSLOTS=1 -GLAYERS=6
 ARRAY_PARAMS_full  :=
 
 # Fixed seeds; each run starts the layer store from random values
@@ -24,6 +26,11 @@ ARRAY_SWEEP_ARGS  := +cases=8 +every_distance +max_distance=17 +max_layers=34
 # Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
 # in between, receives parity tokens from unloaded layers.
 ARRAY_NO_PEEL_ARGS := $(ARRAY_RUN_ARGS) +skip_peel
+
+# Known issue, kept out of CI: on the 4 x 1 x 6 array about half the cases
+# read cpl_odd low at the end of MERGE although odd clusters remain, and
+# high after the reads that follow.
+ARRAY_D3_ARGS     := +cases=30 +max_distance=3 +max_layers=6
 
 TEST_TARGETS += test-array test-array-slices3 test-array-d5
 
@@ -64,7 +71,7 @@ define array_run
 	done
 endef
 
-.PHONY: test-array test-array-slices3 test-array-d5 test-array-sweep test-array-no-peel
+.PHONY: test-array test-array-slices3 test-array-d5 test-array-d3 test-array-sweep test-array-no-peel
 test-array: $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 	@rm -rf $(RUNS)/$@
 	$(call array_run,small_s0,$(ARRAY_SEEDS),$(ARRAY_RUN_ARGS))
@@ -79,6 +86,14 @@ test-array-d5: $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_ti
 	@rm -rf $(RUNS)/$@
 	$(call array_run,d5_s0,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
 	$(call array_run,d5_s3,$(ARRAY_SEEDS),$(ARRAY_D5_ARGS))
+	@touch $(RUNS)/$@/.passed
+
+# Four tiles make the trees one level deep, so this is the only build whose
+# access selects leave the decoder after a single register
+test-array-d3: $(ARRAY_BUILD)/d3_s0/Vkuf_tile_array $(ARRAY_BUILD)/d3_s3/Vkuf_tile_array
+	@rm -rf $(RUNS)/$@
+	$(call array_run,d3_s0,$(ARRAY_SEEDS),$(ARRAY_D3_ARGS))
+	$(call array_run,d3_s3,$(ARRAY_SEEDS),$(ARRAY_D3_ARGS))
 	@touch $(RUNS)/$@/.passed
 
 # Each seed of the sweep is a target of its own, so make -j4 runs them side by side
