@@ -29,7 +29,10 @@ ARRAY_NO_PEEL_ARGS := $(ARRAY_RUN_ARGS) +skip_peel
 
 # Known issue, kept out of CI: on the 4 x 1 x 6 array about half the cases
 # read cpl_odd low at the end of MERGE although odd clusters remain, and
-# high after the reads that follow.
+# high after the reads that follow. A copy of the testbench that waits one
+# more quiet cycle passed every case of both seeds with 0 and 3 link slices,
+# so with one-level trees the odd flag reaches the root one cycle after the
+# completion rule ends the phase. The window manager uses the same rule.
 ARRAY_D3_ARGS     := +cases=30 +max_distance=3 +max_layers=6
 
 TEST_TARGETS += test-array test-array-slices3 test-array-d5
