@@ -43,9 +43,9 @@ Decode-cost estimate
 ``make estimate`` streams phenomenological noise with ``p = 0.1%`` through
 the model and converts each window's phases into cycles. This is an
 estimate from the model and says nothing about the RTL's own timing. The
-array's depths are read from ``rtl/include/kuf_defs.vh`` at run time
-(command, tile pipeline, completion, access and min tree depths). The cost
-model is:
+tile pipeline depth is read from ``rtl/include/kuf_defs.vh`` at run time,
+and the tree depths (command, completion, access, min and token) follow
+from the full-size build. The cost model is:
 
 .. csv-table::
    :header: Step, Cycles

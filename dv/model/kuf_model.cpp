@@ -1,5 +1,8 @@
 // Stream-level reference model: ingest, windows, commit and frames
 #include <algorithm>
+#include <cctype>
+#include <fstream>
+#include <limits>
 #include <sstream>
 
 #include "kuf_model.h"
@@ -342,6 +345,107 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
   for (int l = 0; l < commit_layers; ++l) st.rounds.pop_front();
   st.pointer += static_cast<uint32_t>(commit_layers);
   st.first_window = final;
+}
+
+// Shared definitions header
+
+namespace {
+
+int digit_value(char c, int base) {
+  int digit = base;
+  if (c >= '0' && c <= '9') digit = c - '0';
+  if (c >= 'a' && c <= 'f') digit = c - 'a' + 10;
+  if (c >= 'A' && c <= 'F') digit = c - 'A' + 10;
+  return digit < base ? digit : -1;
+}
+
+// Underscores may follow the first digit. Digits x, z and ? are refused, as
+// is a value past 64 bits.
+bool parse_digits(const std::string& text, int base, uint64_t& value) {
+  if (text.empty() || text[0] == '_') return false;
+  value = 0;
+  for (char c : text) {
+    if (c == '_') continue;
+    const int digit = digit_value(c, base);
+    if (digit < 0) return false;
+    const uint64_t limit = std::numeric_limits<uint64_t>::max();
+    if (value > (limit - static_cast<uint64_t>(digit)) / static_cast<uint64_t>(base)) return false;
+    value = value * static_cast<uint64_t>(base) + static_cast<uint64_t>(digit);
+  }
+  return true;
+}
+
+// Decimal, or [size]'[bodh]digits. Signed literals are refused because the
+// header has none and their value would depend on the size.
+bool parse_literal(const std::string& text, uint64_t& value) {
+  const size_t tick = text.find('\'');
+  if (tick == std::string::npos) return parse_digits(text, 10, value);
+
+  uint64_t size = 64;
+  if (tick > 0 && (!parse_digits(text.substr(0, tick), 10, size) || size == 0 || size > 64)) {
+    return false;
+  }
+  if (tick + 1 >= text.size()) return false;
+  int base = 0;
+  switch (std::tolower(static_cast<unsigned char>(text[tick + 1]))) {
+    case 'b':
+      base = 2;
+      break;
+    case 'o':
+      base = 8;
+      break;
+    case 'd':
+      base = 10;
+      break;
+    case 'h':
+      base = 16;
+      break;
+    default:
+      return false;
+  }
+  if (!parse_digits(text.substr(tick + 2), base, value)) return false;
+  return size == 64 || (value >> size) == 0;
+}
+
+}  // namespace
+
+DefinitionsFile::DefinitionsFile(const std::string& path) : path_(path) {
+  std::ifstream in(path);
+  if (!in) throw ModelError("cannot read the shared definitions " + path);
+  std::string line;
+  while (std::getline(in, line)) {
+    const size_t comment = line.find("//");
+    if (comment != std::string::npos) line.resize(comment);
+    std::istringstream words(line);
+    std::string directive;
+    if (!(words >> directive) || directive != "`define") continue;
+
+    std::string name;
+    if (!(words >> name)) throw ModelError(path + ": `define without a name");
+    std::string body;
+    std::getline(words >> std::ws, body);
+    while (!body.empty() && std::isspace(static_cast<unsigned char>(body.back()))) body.pop_back();
+    bodies_[name] = body;
+  }
+  if (in.bad()) throw ModelError("read error in the shared definitions " + path);
+}
+
+uint64_t DefinitionsFile::value(const std::string& name) const {
+  const auto it = bodies_.find(name);
+  if (it == bodies_.end()) throw ModelError(name + " is missing from " + path_);
+  uint64_t number = 0;
+  if (!parse_literal(it->second, number)) {
+    throw ModelError(path_ + ": " + name + " is not a number (" + it->second + ")");
+  }
+  return number;
+}
+
+int DefinitionsFile::integer(const std::string& name) const {
+  const uint64_t number = value(name);
+  if (number > static_cast<uint64_t>(std::numeric_limits<int>::max())) {
+    throw ModelError(path_ + ": " + name + " is too large for an int");
+  }
+  return static_cast<int>(number);
 }
 
 }  // namespace kuf

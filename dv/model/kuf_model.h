@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <stdexcept>
 #include <string>
@@ -368,6 +369,22 @@ class Model {
 // Helpers for testbenches
 std::string word_to_string(uint32_t word);
 const char* phase_name(Phase phase);
+
+// Numeric `define values of the shared RTL header, read at run time
+constexpr const char* kDefinitionsPath = "rtl/include/kuf_defs.vh";
+
+class DefinitionsFile {
+ public:
+  // Every lookup throws ModelError when the name is missing or its text is
+  // not a decimal or based literal (32'h00000009), as does a missing file.
+  explicit DefinitionsFile(const std::string& path = kDefinitionsPath);
+  uint64_t value(const std::string& name) const;
+  int integer(const std::string& name) const;
+
+ private:
+  std::string path_;
+  std::map<std::string, std::string> bodies_;
+};
 
 }  // namespace kuf
 

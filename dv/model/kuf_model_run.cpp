@@ -3,10 +3,7 @@
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
-#include <fstream>
-#include <map>
 #include <random>
-#include <regex>
 #include <string>
 #include <vector>
 
@@ -26,7 +23,7 @@ struct Options {
   long total_rounds = 2000;
   int distance = 17;
   int streams = 1;
-  std::string defs = "rtl/include/kuf_defs.vh";
+  std::string defs = kDefinitionsPath;
 };
 
 [[noreturn]] void usage() {
@@ -117,27 +114,6 @@ int run_accuracy(const Options& o) {
   return met ? 0 : 1;
 }
 
-// Tile pipeline depth, read from the shared RTL header
-std::map<std::string, int> read_defs(const std::string& path) {
-  std::ifstream in(path);
-  if (!in) {
-    std::fprintf(stderr, "estimate: cannot read %s\n", path.c_str());
-    std::exit(1);
-  }
-  std::map<std::string, int> defs;
-  const std::regex line_re("^`define\\s+(KUF_\\w+)\\s+(\\d+)\\s*$");
-  std::string line;
-  while (std::getline(in, line)) {
-    std::smatch m;
-    if (std::regex_match(line, m, line_re)) defs[m[1]] = std::stoi(m[2]);
-  }
-  if (!defs.count("KUF_TILE_PIPE_DEPTH")) {
-    std::fprintf(stderr, "estimate: KUF_TILE_PIPE_DEPTH missing from %s\n", path.c_str());
-    std::exit(1);
-  }
-  return defs;
-}
-
 struct CostModel {
   int cmd, pipe, cpl, acc, min, token;
   int overhead() const { return cmd + pipe + 2 * cpl; }
@@ -178,10 +154,10 @@ double percentile(std::vector<int> values, double q) {
 }
 
 int run_estimate(const Options& o) {
-  const auto defs = read_defs(o.defs);
+  const DefinitionsFile defines(o.defs);
   // Every tree of the full-size array is ceil(log4(144)) registers deep
   const int depth = BuildSize().tree_depth();
-  const CostModel cost{depth, defs.at("KUF_TILE_PIPE_DEPTH"), depth, depth, depth, depth};
+  const CostModel cost{depth, defines.integer("KUF_TILE_PIPE_DEPTH"), depth, depth, depth, depth};
   const double p = o.p < 0 ? 0.001 : o.p;
   Config config;
   config.distance = o.distance;

@@ -1,9 +1,13 @@
 // Unit tests of the reference model
 #include <chrono>
 #include <cstdio>
+#include <cstdlib>
+#include <fstream>
 #include <random>
 #include <string>
 #include <vector>
+
+#include <unistd.h>
 
 #include "kuf_model.h"
 
@@ -677,6 +681,101 @@ void test_build_sizes() {
         "refused sets leave the configuration");
 }
 
+template <typename Lookup>
+bool refuses(Lookup lookup) {
+  try {
+    lookup();
+  } catch (const ModelError&) {
+    return true;
+  }
+  return false;
+}
+
+void test_definitions_file() {
+  // The model's mirrors of the shared header
+  const DefinitionsFile header;
+  const std::pair<const char*, int> mirrors[] = {
+      {"KUF_ROWS", kRows},
+      {"KUF_SLOTS", kSlots},
+      {"KUF_TILES", kTiles},
+      {"KUF_LAYERS", kMaxLayers},
+      {"KUF_PORTS", kPorts},
+      {"KUF_LINKS", kLinks},
+      {"KUF_STREAMS", kStreams},
+      {"KUF_DIST_MIN", kDistanceMin},
+      {"KUF_SMALL_DIST_MAX", kSmallDistanceMax},
+      {"KUF_WIN_MIN", kWindowMin},
+      {"KUF_PORT_NW", kPortNW},
+      {"KUF_PORT_NE", kPortNE},
+      {"KUF_PORT_SW", kPortSW},
+      {"KUF_PORT_SE", kPortSE},
+      {"KUF_PORT_UP", kPortUp},
+      {"KUF_PORT_DOWN", kPortDown},
+      {"KUF_ROLE_OFF", kRoleOff},
+      {"KUF_ROLE_NEIGHBOUR", kRoleNeighbour},
+      {"KUF_ROLE_BOUNDARY", kRoleBoundary},
+      {"KUF_W_ROOT_LSB", kWordRootLsb},
+      {"KUF_W_HALF_LSB", kWordHalfLsb},
+      {"KUF_W_DEFECT", kWordDefect},
+      {"KUF_W_PARITY", kWordParity},
+      {"KUF_W_ERASURE", kWordErasure},
+      {"KUF_W_BUSY", kWordBusy},
+      {"KUF_W_BHALF", kWordBhalf},
+  };
+  for (const auto& mirror : mirrors) {
+    CHECK(header.integer(mirror.first) == mirror.second, "%s is %d in the header, %d in the model",
+          mirror.first, header.integer(mirror.first), mirror.second);
+  }
+  const int root_bits = header.integer("KUF_W_ROOT_MSB") - header.integer("KUF_W_ROOT_LSB") + 1;
+  CHECK(kWordRootMask == (1u << root_bits) - 1, "root field of %d bits", root_bits);
+  CHECK(header.value("KUF_ID_VALUE") == 0x4b554631, "KUF_ID_VALUE read as %llx",
+        static_cast<unsigned long long>(header.value("KUF_ID_VALUE")));
+
+  // Literal forms and refusals, on a file of our own
+  char path[] = "/tmp/kuf_defs_XXXXXX";
+  const int descriptor = mkstemp(path);
+  CHECK(descriptor >= 0, "cannot create %s", path);
+  if (descriptor < 0) return;
+  close(descriptor);
+  {
+    std::ofstream out(path);
+    out << "`ifndef T\n"
+           "`define T\n"
+           "`define DECIMAL     1_000\n"
+           "  `define INDENTED  7   // trailing comment\n"
+           "`define HEX         32'h4B55_4631\n"
+           "`define BINARY      3'b101\n"
+           "`define OCTAL       'o17\n"
+           "`define UPPER       8'D255\n"
+           "`define WIDE        64'hffffffffffffffff\n"
+           "`define MACRO       `DECIMAL\n"
+           "`define UNKNOWN     4'b1x01\n"
+           "`define TOO_WIDE    3'd9\n"
+           "`define SIGNED      4'sb1111\n"
+           "`define PAST_64     18446744073709551616\n"
+           "`define EXPRESSION  (2 + 3)\n"
+           "`endif\n";
+  }
+  const DefinitionsFile file(path);
+  CHECK(file.value("DECIMAL") == 1000, "DECIMAL");
+  CHECK(file.value("INDENTED") == 7, "INDENTED");
+  CHECK(file.value("HEX") == 0x4b554631, "HEX");
+  CHECK(file.value("BINARY") == 5, "BINARY");
+  CHECK(file.value("OCTAL") == 15, "OCTAL");
+  CHECK(file.value("UPPER") == 255, "UPPER");
+  CHECK(file.value("WIDE") == ~uint64_t{0}, "WIDE");
+  CHECK(refuses([&] { file.integer("WIDE"); }), "WIDE taken as an int");
+  const char* refused[] = {"T",      "MACRO",   "UNKNOWN",    "TOO_WIDE",
+                           "SIGNED", "PAST_64", "EXPRESSION", "ABSENT"};
+  for (const char* name : refused) {
+    CHECK(refuses([&] { file.value(name); }), "%s taken as a number", name);
+  }
+  std::remove(path);
+  CHECK(refuses([&] { DefinitionsFile gone(path); }), "missing file taken");
+  std::printf("definitions file: %zu mirrors of the header, literal forms read\n",
+              sizeof mirrors / sizeof mirrors[0]);
+}
+
 }  // namespace
 
 int main() {
@@ -686,6 +785,12 @@ int main() {
   test_random_windows();
   test_streams();
   test_build_sizes();
+  try {
+    test_definitions_file();
+  } catch (const ModelError& error) {
+    ++failures;
+    std::printf("FAIL definitions file: %s\n", error.what());
+  }
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("test-model: %d checks, %d failed, %.1f s\n", checks, failures, seconds);
