@@ -3,8 +3,6 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <fstream>
-#include <regex>
 #include <sstream>
 
 #include "Vkuf_top.h"
@@ -158,24 +156,12 @@ void LatencyStats::report(const char* name) const {
 }
 
 DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build) {
-  std::ifstream in(path);
-  if (!in) throw Failure("cannot read the shared definitions " + path);
-  std::map<std::string, int> values;
-  const std::regex line_re("^`define\\s+(KUF_\\w+)\\s+(\\d+)\\s*$");
-  std::string line;
-  while (std::getline(in, line)) {
-    std::smatch match;
-    if (std::regex_match(line, match, line_re)) values[match[1]] = std::stoi(match[2]);
-  }
-  auto take = [&](const char* name) {
-    auto it = values.find(name);
-    if (it == values.end()) throw Failure(std::string(name) + " is missing from " + path);
-    return it->second;
-  };
+  const kuf::DefinitionsFile defines(path);
+
   // The command and completion trees are as deep as the built array's trees
   DepthConstants depths;
   depths.command = build.tree_depth();
-  depths.tile_pipe = take("KUF_TILE_PIPE_DEPTH");
+  depths.tile_pipe = defines.integer("KUF_TILE_PIPE_DEPTH");
   depths.completion = build.tree_depth();
   return depths;
 }

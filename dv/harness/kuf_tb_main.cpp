@@ -86,7 +86,7 @@ class CaseRunner {
   uint64_t drain_limit_ = 3000000;
   uint32_t last_overflow_ = 0;
   long round_spacing_ = 0;  // +round_spacing=N: run steps without their own spacing
-  std::string defs_path_ = "rtl/include/kuf_defs.vh";  // +defs=FILE: the shared definitions
+  std::string defs_path_ = kuf::kDefinitionsPath;  // +defs=FILE: the shared definitions
   int current_line_ = 0;
   std::vector<std::string> deferred_;
   double minutes_override_ = -1.0;
