@@ -18,7 +18,7 @@ Unit tests
 .. csv-table::
    :header: Target, Unit, What it covers
 
-   test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants"
+   test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants, the model's mirrored constants compared with the shared definitions header, and the header reader on the literal forms it takes and refuses"
    test-tile, vertex tile, "every phase on one tile or a few tiles against hand-derived states, link handshake"
    test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
    test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34"
