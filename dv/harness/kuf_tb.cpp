@@ -519,12 +519,34 @@ void Harness::compare_record(const OutRecord& rec) {
                   hex(rec.beats[0]));
   }
   where << ", expected seq " << want.seq;
+
+  // The model's windows around the expected round, for the failure text
+  auto model_windows = [&]() {
+    std::ostringstream windows;
+    for (const kuf::WindowStats& stat : model_->window_stats()) {
+      if (stat.stream != rec.stream || stat.first_seq + 40 < want.seq || stat.first_seq > want.seq) {
+        continue;
+      }
+      windows << "\n  model window: basis " << (stat.basis == kuf::Basis::Z ? "Z" : "X")
+              << " first seq " << stat.first_seq << " layers " << stat.layers << " commit "
+              << stat.commit_layers << (stat.final ? " final" : "")
+              << (stat.first_of_run ? " first-of-run" : "") << " steps " << stat.growth_steps;
+    }
+    return windows.str();
+  };
+
   const int want_basis = want.basis == kuf::Basis::Z ? 1 : 0;
-  if (rec.basis != want_basis) throw Failure("basis differs: " + where.str());
-  if (rec.logical != want.logical) throw Failure("record kind differs: " + where.str());
+  if (rec.basis != want_basis) throw Failure("basis differs: " + where.str() + model_windows());
+  if (rec.logical != want.logical) {
+    throw Failure("record kind differs: " + where.str() + ", expected " +
+                  (want.logical ? "logical" : "mask") + ", seen " +
+                  (rec.logical ? "logical" : "mask") + ", first beat " + hex(rec.beats[0]) +
+                  model_windows());
+  }
   const uint32_t seq = static_cast<uint32_t>(rec.beats[0] & 0xffffffffULL);
   if (seq != want.seq) {
-    throw Failure("sequence number differs: " + where.str() + ", seen " + std::to_string(seq));
+    throw Failure("sequence number differs: " + where.str() + ", seen " + std::to_string(seq) +
+                  model_windows());
   }
   const int d = want.distance;
   const int qubits = d * d;
@@ -546,7 +568,7 @@ void Harness::compare_record(const OutRecord& rec) {
       throw Failure("logical record differs: " + where.str() + ", expected flip " +
                     std::to_string(want.flip) + " observable " +
                     std::to_string(want.observable) + ", seen flip " + std::to_string(flip) +
-                    " observable " + std::to_string(observable));
+                    " observable " + std::to_string(observable) + model_windows());
     }
   } else {
     const size_t beats = 1 + static_cast<size_t>((qubits + 63) / 64);
@@ -571,16 +593,8 @@ void Harness::compare_record(const OutRecord& rec) {
       }
     }
     if (seen != want.mask) {
-      std::ostringstream windows;
-      for (const kuf::WindowStats& stat : model_->window_stats()) {
-        if (stat.stream != rec.stream || stat.first_seq + 40 < seq || stat.first_seq > seq) continue;
-        windows << "\n  model window: basis " << (stat.basis == kuf::Basis::Z ? "Z" : "X")
-                << " first seq " << stat.first_seq << " layers " << stat.layers << " commit "
-                << stat.commit_layers << (stat.final ? " final" : "")
-                << (stat.first_of_run ? " first-of-run" : "") << " steps " << stat.growth_steps;
-      }
       throw Failure("mask differs: " + where.str() + "\n  expected " + bits_string(want.mask) +
-                    "\n  seen     " + bits_string(seen) + windows.str());
+                    "\n  seen     " + bits_string(seen) + model_windows());
     }
     if (frame->size() != static_cast<size_t>(qubits)) frame->assign(qubits, 0);
     for (int q = 0; q < qubits; ++q) (*frame)[q] ^= seen[q];

@@ -69,6 +69,7 @@ class CaseRunner {
   void step_bad_config(const Step& step);
   void step_irq();
   void step_reset(const Step& step);
+  void step_clear_counters();
   void expect(bool condition, const std::string& what) const;
 
   std::string path_;
@@ -90,6 +91,16 @@ class CaseRunner {
   int current_line_ = 0;
   std::vector<std::string> deferred_;
   double minutes_override_ = -1.0;
+
+  // Model totals at the last CLR_COUNTERS, which the block's counters no longer hold
+  struct CounterBase {
+    size_t windows = 0;
+    uint64_t clusters = 0;
+    uint64_t steps = 0;
+    uint64_t overflow = 0;
+    uint64_t framing = 0;
+  } counter_base_;
+  CounterBase model_totals() const;
 };
 
 CaseRunner::CaseRunner(const std::string& path, int argc, char** argv) : path_(path) {
@@ -605,6 +616,7 @@ void CaseRunner::step_reset(const Step& step) {
   has_pending_ = false;
   config_dirty_ = false;
   last_overflow_ = 0;
+  counter_base_ = CounterBase();
   for (StreamState& stream : streams_) {
     stream.run_open = false;
     stream.run_clean = true;
@@ -642,25 +654,29 @@ void CaseRunner::check_worst_decode() {
   const uint32_t windows = tb_->read(KUF_REG_WINDOWS);
   const uint32_t worst = tb_->read(KUF_REG_WORST_CYC);
   const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
-  expect(order.size() == windows, "WINDOWS " + std::to_string(windows) + " but records of " +
-                                      std::to_string(order.size()) + " windows left");
+  // WINDOWS and WORST_WIN count from the last clear
+  const size_t base = counter_base_.windows;
+  expect(order.size() >= base && order.size() - base == windows,
+         "WINDOWS " + std::to_string(windows) + " but records of " +
+             std::to_string(order.size() - std::min(base, order.size())) +
+             " windows left since the last clear");
   if (windows == 0) return;
   expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
   const tb::DepthConstants depths = tb::read_depths(defs_path_, tb::build_size());
   uint64_t longest_upper = 0;
   uint64_t longest_lower = 0;
   size_t longest_at = 0;
-  for (size_t n = 0; n < order.size(); ++n) {
+  for (size_t n = base; n < order.size(); ++n) {
     const uint64_t lower = static_cast<uint64_t>(order[n].phases) * depths.shortest_phase();
     longest_lower = std::max(longest_lower, lower);
     if (order[n].last_round == 0) continue;
     const uint64_t upper = order[n].first_record - order[n].last_round;
     if (upper > longest_upper) {
       longest_upper = upper;
-      longest_at = n + 1;
+      longest_at = n - base + 1;
     }
   }
-  const tb::WindowTiming& at = order[worst_win - 1];
+  const tb::WindowTiming& at = order[base + worst_win - 1];
   const kuf::WindowStats& stat = tb_->model().window_stats()[at.stat];
   const uint64_t lower = static_cast<uint64_t>(at.phases) * depths.shortest_phase();
   std::printf("  WORST_CYC %u at WORST_WIN %u (stream %d, basis %s, first seq %u, %d growth "
@@ -800,6 +816,39 @@ void CaseRunner::step_accuracy(const Step& step) {
               shot < shots ? " (stopped by the time budget)" : "", elapsed());
 }
 
+CaseRunner::CounterBase CaseRunner::model_totals() const {
+  const kuf::Model& model = tb_->model();
+  CounterBase totals;
+  totals.windows = model.window_stats().size();
+  for (const kuf::WindowStats& stat : model.window_stats()) {
+    totals.clusters += static_cast<uint64_t>(stat.clusters);
+    totals.steps += static_cast<uint64_t>(stat.growth_steps);
+  }
+  totals.overflow = model.dropped(kuf::DropCause::Overflow);
+  totals.framing = model.dropped(kuf::DropCause::Framing);
+  return totals;
+}
+
+// Cleared only once every record has left, so no counted event meets the clear
+void CaseRunner::step_clear_counters() {
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  tb_->write(KUF_REG_CTRL, KUF_CTRL_CLR_COUNTERS);
+  const std::pair<uint32_t, const char*> counters[] = {
+      {KUF_REG_WINDOWS, "WINDOWS"},       {KUF_REG_CLUSTERS, "CLUSTERS"},
+      {KUF_REG_GROW_STEPS, "GROW_STEPS"}, {KUF_REG_DROP_OVF, "DROP_OVF"},
+      {KUF_REG_DROP_FRAME, "DROP_FRAME"}, {KUF_REG_WORST_CYC, "WORST_CYC"},
+      {KUF_REG_WORST_WIN, "WORST_WIN"}};
+  for (const auto& counter : counters) {
+    const uint32_t seen = tb_->read(counter.first);
+    expect(seen == 0, std::string(counter.second) + " reads " + std::to_string(seen) +
+                          " after CLR_COUNTERS");
+  }
+  expect(tb_->read(KUF_REG_CTRL) == 0, "CTRL does not read 0");
+  counter_base_ = model_totals();
+  last_overflow_ = 0;
+}
+
 void CaseRunner::check_state() {
   tb_->wait_input_idle();
   tb_->drain(drain_limit_);
@@ -839,17 +888,16 @@ void CaseRunner::check_state() {
   expect(seen_obs == observables, "OBSERVABLES " + std::to_string(seen_obs) + ", expected " +
                                       std::to_string(observables));
 
-  // Counters
-  uint64_t clusters = 0;
-  uint64_t steps = 0;
-  for (const kuf::WindowStats& stat : model.window_stats()) {
-    clusters += static_cast<uint64_t>(stat.clusters);
-    steps += static_cast<uint64_t>(stat.growth_steps);
-  }
+  // Counters since the last clear
+  const CounterBase totals = model_totals();
+  const size_t want_windows = totals.windows - counter_base_.windows;
+  const uint64_t clusters = totals.clusters - counter_base_.clusters;
+  const uint64_t steps = totals.steps - counter_base_.steps;
+  const uint64_t want_ovf = totals.overflow - counter_base_.overflow;
+  const uint64_t want_framing = totals.framing - counter_base_.framing;
   const uint32_t windows = tb_->read(KUF_REG_WINDOWS);
-  expect(windows == model.window_stats().size(),
-         "WINDOWS " + std::to_string(windows) + ", expected " +
-             std::to_string(model.window_stats().size()));
+  expect(windows == want_windows,
+         "WINDOWS " + std::to_string(windows) + ", expected " + std::to_string(want_windows));
   const uint32_t seen_clusters = tb_->read(KUF_REG_CLUSTERS);
   expect(seen_clusters == clusters, "CLUSTERS " + std::to_string(seen_clusters) +
                                         ", expected " + std::to_string(clusters));
@@ -857,13 +905,11 @@ void CaseRunner::check_state() {
   expect(seen_steps == steps, "GROW_STEPS " + std::to_string(seen_steps) + ", expected " +
                                   std::to_string(steps));
   const uint32_t ovf = tb_->read(KUF_REG_DROP_OVF);
-  expect(ovf == model.dropped(kuf::DropCause::Overflow),
-         "DROP_OVF " + std::to_string(ovf) + ", expected " +
-             std::to_string(model.dropped(kuf::DropCause::Overflow)));
+  expect(ovf == want_ovf,
+         "DROP_OVF " + std::to_string(ovf) + ", expected " + std::to_string(want_ovf));
   const uint32_t frame_drops = tb_->read(KUF_REG_DROP_FRAME);
-  expect(frame_drops == model.dropped(kuf::DropCause::Framing),
-         "DROP_FRAME " + std::to_string(frame_drops) + ", expected " +
-             std::to_string(model.dropped(kuf::DropCause::Framing)));
+  expect(frame_drops == want_framing, "DROP_FRAME " + std::to_string(frame_drops) +
+                                          ", expected " + std::to_string(want_framing));
   if (windows > 0) {
     const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
     expect(tb_->read(KUF_REG_WORST_CYC) > 0, "WORST_CYC is 0 after decoded windows");
@@ -890,7 +936,8 @@ void CaseRunner::execute(const Step& step) {
     const uint32_t period = static_cast<uint32_t>(number(step, "cycles", 575));
     tb_->write(KUF_REG_ROUND_PERIOD, period);
     expect(tb_->read(KUF_REG_ROUND_PERIOD) == period, "ROUND_PERIOD does not read back");
-    active_.round_period = period;
+    // The register keeps 0, but the round timer and the model count it as 1
+    active_.round_period = std::max<uint32_t>(period, 1);
   } else if (name == "noise") {
     noise_.data = real(step, "data", 0.0);
     noise_.meas = real(step, "meas", 0.0);
@@ -921,6 +968,8 @@ void CaseRunner::execute(const Step& step) {
     step_reset(step);
   } else if (name == "check") {
     check_state();
+  } else if (name == "clear_counters") {
+    step_clear_counters();
   } else if (name == "check_regs") {
     expect(tb_->read(KUF_REG_ID) == KUF_ID_VALUE, "ID differs");
     expect(tb_->read(KUF_REG_VERSION) == KUF_VERSION_VALUE, "VERSION differs");
