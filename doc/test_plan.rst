@@ -73,6 +73,14 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
    test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"
+   test-top-soak, soak_streams_modes.txt, "four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), and in-place changes of basis, W, noise model and output format written 200 cycles after the last round, while earlier windows of the streams may still wait; a known failure (see Soak)"
+   test-top-soak, soak_streams_drained.txt, "the same stimulus on another seed, with every change written after a check step has waited for every record"
+   test-top-soak, soak_inplace.txt, "one d = 5 run whose W (34, 4, 8, 2, 12, then 6 and 10 in the next run), basis, noise model and output format change in place 200 cycles after its last round, the first window cut from a stagger taken at W = 34; a known failure (see Soak)"
+   test-top-soak, soak_inplace_drained.txt, "the same changes on another seed, each written after a check step has waited for every record"
+   test-top-soak, soak_distances.txt, "every distance from 3 to 17 in turn with W 34, 4, 2, 30, 12, 6, 34 and 2, a format switch before each, every basis, code-capacity and erasure mixed, noise of 0.5% to 3%"
+   test-top-soak, soak_heavy.txt, "noise of 2.5% to 3% at d = 7, 9, 5 and 11 with W 10, 6, 2 and 22, erasure, all-fire rounds (one on a fresh reference), output backpressure (p = 0.2)"
+   test-top-soak, soak_reset.txt, "resets in mid-decode on three streams, behind a held output on two and in mid-packet on four, each followed by a new configuration, input gaps and backpressure, and runs compared with a fresh model"
+   test-top-soak, soak_counters.txt, "CLR_COUNTERS after drained traffic, a long packet, an overflow with finals among the dropped rounds, ROUND_PERIOD 60 and then 0, a short final packet on a stream with no open run, and four streams at d = 3 with logical output; counters, WORST_CYC and WORST_WIN checked from each clear on"
 
 Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
 AXI4-Lite ready and valid outputs and ``irq`` stay low from the second cycle
@@ -116,7 +124,7 @@ for every expected record.
    cover, names, cover points that must be hit by the end of the case
    config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical", "writes a valid CONFIG, checks read-back, PENDING and ACTIVE, and passes it to the model"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
-   period, cycles, writes ROUND_PERIOD
+   period, cycles, "writes ROUND_PERIOD and checks the read-back; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
    noise, "data, meas, erase, independent", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``; the final round of a run has no measurement error"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
@@ -129,6 +137,7 @@ for every expected record.
    hold / release / idle, cycles, output hold and plain waiting
    irq, none, "interrupt masking and W1C"
    check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
+   clear_counters, none, "waits for every record, writes CTRL.CLR_COUNTERS, checks that the five counters, WORST_CYC, WORST_WIN and CTRL read 0, and counts the model's totals from there on"
    check_regs, none, reset values of the registers
    expect_pending / expect_observables, value, direct register checks
    stagger_rule, none, "checks every STAGGER value against the shared round count"

@@ -197,3 +197,17 @@ test-top-writeback-full-rate: $(HARNESS_BIN)
 	$(call harness_cases,$(HARNESS_BIN),full,writeback_full_rate)
 
 TEST_TARGETS += test-top-writeback-full-rate
+
+# Mixed-mode soak of the whole block. Every case runs even after a failure,
+# so one run lists them all. It takes several minutes, so it stays outside CI.
+SOAK_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/soak_*.txt))))
+
+.PHONY: test-top-soak
+test-top-soak: $(HARNESS_BIN)
+	@rm -rf $(RUNS)/$@
+	@failed=; for case in $(SOAK_CASES); do \
+	    $(COVERAGE_RUN) $(RUNS)/$@/$$case.full $(HARNESS_BIN) +defs=$(ROOT)/rtl/include/kuf_defs.vh \
+	      $(ROOT)/$(HARNESS_CASES)/$$case.txt || failed="$$failed $$case"; \
+	  done; \
+	  if [ -n "$$failed" ]; then echo "FAIL test-top-soak:$$failed"; exit 1; fi
+	@touch $(RUNS)/$@/.passed
