@@ -48,7 +48,8 @@ percentiles. A cycle watchdog fails any test that makes no output progress
 for too long.
 
 Each test reads its case file from ``dv/tests/cases/`` (configuration, noise,
-seeds and the sequence of steps) and must finish in under a minute.
+seeds and the sequence of steps). A test in CI must finish in under a
+minute.
 
 .. csv-table::
    :header: Target, Case files, What it covers
@@ -92,9 +93,9 @@ true error of the run without syndrome (the residual check).
 Status
 ~~~~~~
 
-Every top-level target above except test-top-slices3 and the three added
-with the target runs passed on the design as of this revision, and each took
-under a minute on the project machine. The
+Every top-level target above except test-top-slices3, test-top-soak and
+the three added with the target runs passed on the design as of this
+revision, and each took under a minute on the project machine. The
 test-top-slices3 build was run by hand once on the eight distance cases and
 passed. It is kept out of CI because a second build of the model takes about
 eleven minutes of two cores, as does the main one. The harness was also
@@ -108,6 +109,54 @@ two well under. After the harness changes for the target runs, the cases
 overflow.txt, endmark.txt, dist_17.txt, review_stagger.txt and traffic.txt
 were run again on the optimised build and passed. The unit targets are owned by their units and their state is
 not recorded here.
+
+Soak
+~~~~
+
+``make test-top-soak`` runs the eight ``soak_*`` cases on the CI build of
+the harness, one after the other. Unlike the other targets it goes on after
+a failing case, so one run lists every failure, and it fails at the end if
+any case failed. It stays outside CI and outside the merged coverage run,
+because two of its cases fail and because it takes about 278,000 cycles in
+all (over four minutes at the CI build's rate).
+
+.. csv-table::
+   :header: Case, Cycles, Records, Windows, Result
+
+   soak_counters.txt, "51,621", 404, 82, passed
+   soak_distances.txt, "45,744", 336, 85, passed
+   soak_heavy.txt, "59,432", 265, 77, passed
+   soak_inplace.txt, "2,149", none, none, "failed, see below"
+   soak_inplace_drained.txt, "24,728", 120, 46, passed
+   soak_reset.txt, "18,177", 152, 62, passed
+   soak_streams_drained.txt, "73,646", 343, 122, passed
+   soak_streams_modes.txt, "2,799", none, none, "failed, see below"
+
+The figures are from the last run of ``make test-top-soak``, which took 10
+minutes 38 seconds of wall time on the shared machine. The cycles of a
+failing case are the cycle of its first mismatch, after which the case
+stops.
+
+Both failures are the same known issue, and we think it lies in the model
+rather than in the block. In each case an in-place CONFIG change is written
+200 cycles after the last round, when an earlier window of the same stream
+can still be waiting or in decode, and the next window of that stream comes
+out with the new settings. In soak_streams_modes.txt (seed 9101) the record
+of round 2 of stream 1, the first of its second window, is a logical record
+in the block and a mask record in the model. In soak_inplace.txt (seed 6161)
+the model decodes the window that starts at round 3 of stream 0 in both
+bases with W = 4, and the block sends mask records of rounds 3, 4 and 5 in
+basis X with no Z record between them, which fits only the W = 8, basis X
+set written after the window's last round. The model builds every window
+as soon as its last round arrives, because it decodes and commits at once,
+so it reads the settings at that moment. The specification (section
+"Windows") starts a window at the stream's commit pointer, the oldest round
+not yet committed, so a window cannot become ready, and its settings cannot
+be read, before the window before it has committed. The block's records fit
+that rule. The ports do not show whether the block reads the settings when
+the window becomes ready or only when it is loaded, so the soak cannot tell
+those apart. The drained copies of the two cases, with every change written
+after a check step has waited for every record, pass.
 
 Case files
 ~~~~~~~~~~

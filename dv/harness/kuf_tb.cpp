@@ -536,7 +536,10 @@ void Harness::compare_record(const OutRecord& rec) {
   };
 
   const int want_basis = want.basis == kuf::Basis::Z ? 1 : 0;
-  if (rec.basis != want_basis) throw Failure("basis differs: " + where.str() + model_windows());
+  if (rec.basis != want_basis) {
+    throw Failure("basis differs: " + where.str() + ", seen seq " +
+                  std::to_string(rec.beats[0] & 0xffffffffULL) + model_windows());
+  }
   if (rec.logical != want.logical) {
     throw Failure("record kind differs: " + where.str() + ", expected " +
                   (want.logical ? "logical" : "mask") + ", seen " +
