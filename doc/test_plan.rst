@@ -158,6 +158,16 @@ the window becomes ready or only when it is loaded, so the soak cannot tell
 those apart. The drained copies of the two cases, with every change written
 after a check step has waited for every record, pass.
 
+The same early build also moves a window's end. In a probe run by hand and
+not kept as a case (d = 5, W = 2, basis both, output held over nine rounds,
+then a short final packet and the release), the model had already built the
+window of rounds 7 and 8 as an open one that commits round 7, so it expects
+a final window of round 8 alone. The block builds that window only after the
+end mark and decodes it as a final window of rounds 7 and 8, so its X record
+of round 8 comes where the model expects the Z record of round 7. The case
+endmark.txt also drops a final packet behind a held output and passes. We
+did not work out which of its windows keep it clear of the difference.
+
 Case files
 ~~~~~~~~~~
 
