@@ -132,8 +132,8 @@ all (over four minutes at the CI build's rate).
    soak_streams_drained.txt, "73,646", 343, 122, passed
    soak_streams_modes.txt, "2,799", none, none, "failed, see below"
 
-The figures are from the last run of ``make test-top-soak``, which took 10
-minutes 38 seconds of wall time on the shared machine. The cycles of a
+The figures are from the last run of ``make test-top-soak``, which took 6
+minutes 2 seconds of wall time on the shared machine. The cycles of a
 failing case are the cycle of its first mismatch, after which the case
 stops.
 
