@@ -60,7 +60,8 @@ percentiles. A cycle watchdog fails any test that makes no output progress
 for too long.
 
 Each test reads its case file from ``dv/tests/cases/`` (configuration, noise,
-seeds and the sequence of steps) and must finish in under a minute.
+seeds and the sequence of steps). A test in CI must finish in under a
+minute.
 
 .. csv-table::
    :header: Target, Case files, What it covers
@@ -85,6 +86,14 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
    test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"
+   test-top-soak, soak_streams_modes.txt, "four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), and in-place changes of basis, W, noise model and output format written 200 cycles after the last round, while earlier windows of the streams may still wait; a known failure (see Soak)"
+   test-top-soak, soak_streams_drained.txt, "the same stimulus on another seed, with every change written after a check step has waited for every record"
+   test-top-soak, soak_inplace.txt, "one d = 5 run whose W (34, 4, 8, 2, 12, then 6 and 10 in the next run), basis, noise model and output format change in place 200 cycles after its last round, the first window cut from a stagger taken at W = 34; a known failure (see Soak)"
+   test-top-soak, soak_inplace_drained.txt, "the same changes on another seed, each written after a check step has waited for every record"
+   test-top-soak, soak_distances.txt, "every distance from 3 to 17 in turn with W 34, 4, 2, 30, 12, 6, 34 and 2, a format switch before each, every basis, code-capacity and erasure mixed, noise of 0.5% to 3%"
+   test-top-soak, soak_heavy.txt, "noise of 2.5% to 3% at d = 7, 9, 5 and 11 with W 10, 6, 2 and 22, erasure, all-fire rounds (one on a fresh reference), output backpressure (p = 0.2)"
+   test-top-soak, soak_reset.txt, "resets in mid-decode on three streams, behind a held output on two and in mid-packet on four, each followed by a new configuration, input gaps and backpressure, and runs compared with a fresh model"
+   test-top-soak, soak_counters.txt, "CLR_COUNTERS after drained traffic, a long packet, an overflow with finals among the dropped rounds, ROUND_PERIOD 60 and then 0, a short final packet on a stream with no open run, and four streams at d = 3 with logical output; counters, WORST_CYC and WORST_WIN checked from each clear on"
 
 Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
 AXI4-Lite ready and valid outputs and ``irq`` stay low from the second cycle
@@ -96,9 +105,9 @@ true error of the run without syndrome (the residual check).
 Status
 ~~~~~~
 
-Every top-level target above except test-top-slices3 and the three added
-with the target runs passed on the design as of this revision, and each took
-under a minute on the project machine. The
+Every top-level target above except test-top-slices3, test-top-soak and
+the three added with the target runs passed on the design as of this
+revision, and each took under a minute on the project machine. The
 test-top-slices3 build was run by hand once on the eight distance cases and
 passed. It is kept out of CI because a second build of the model takes about
 eleven minutes of two cores, as does the main one. The harness was also
@@ -112,6 +121,64 @@ two well under. After the harness changes for the target runs, the cases
 overflow.txt, endmark.txt, dist_17.txt, review_stagger.txt and traffic.txt
 were run again on the optimised build and passed. The unit targets are owned by their units and their state is
 not recorded here.
+
+Soak
+~~~~
+
+``make test-top-soak`` runs the eight ``soak_*`` cases on the CI build of
+the harness, one after the other. Unlike the other targets it goes on after
+a failing case, so one run lists every failure, and it fails at the end if
+any case failed. It stays outside CI and outside the merged coverage run,
+because two of its cases fail and because it takes about 278,000 cycles in
+all (over four minutes at the CI build's rate).
+
+.. csv-table::
+   :header: Case, Cycles, Records, Windows, Result
+
+   soak_counters.txt, "51,621", 404, 82, passed
+   soak_distances.txt, "45,744", 336, 85, passed
+   soak_heavy.txt, "59,432", 265, 77, passed
+   soak_inplace.txt, "2,149", none, none, "failed, see below"
+   soak_inplace_drained.txt, "24,728", 120, 46, passed
+   soak_reset.txt, "18,177", 152, 62, passed
+   soak_streams_drained.txt, "73,646", 343, 122, passed
+   soak_streams_modes.txt, "2,799", none, none, "failed, see below"
+
+The figures are from the last run of ``make test-top-soak``, which took 6
+minutes 2 seconds of wall time on the shared machine. The cycles of a
+failing case are the cycle of its first mismatch, after which the case
+stops.
+
+Both failures are the same known issue, and we think it lies in the model
+rather than in the block. In each case an in-place CONFIG change is written
+200 cycles after the last round, when an earlier window of the same stream
+can still be waiting or in decode, and the next window of that stream comes
+out with the new settings. In soak_streams_modes.txt (seed 9101) the record
+of round 2 of stream 1, the first of its second window, is a logical record
+in the block and a mask record in the model. In soak_inplace.txt (seed 6161)
+the model decodes the window that starts at round 3 of stream 0 in both
+bases with W = 4, and the block sends mask records of rounds 3, 4 and 5 in
+basis X with no Z record between them, which fits only the W = 8, basis X
+set written after the window's last round. The model builds every window
+as soon as its last round arrives, because it decodes and commits at once,
+so it reads the settings at that moment. The specification (section
+"Windows") starts a window at the stream's commit pointer, the oldest round
+not yet committed, so a window cannot become ready, and its settings cannot
+be read, before the window before it has committed. The block's records fit
+that rule. The ports do not show whether the block reads the settings when
+the window becomes ready or only when it is loaded, so the soak cannot tell
+those apart. The drained copies of the two cases, with every change written
+after a check step has waited for every record, pass.
+
+The same early build also moves a window's end. In a probe run by hand and
+not kept as a case (d = 5, W = 2, basis both, output held over nine rounds,
+then a short final packet and the release), the model had already built the
+window of rounds 7 and 8 as an open one that commits round 7, so it expects
+a final window of round 8 alone. The block builds that window only after the
+end mark and decodes it as a final window of rounds 7 and 8, so its X record
+of round 8 comes where the model expects the Z record of round 7. The case
+endmark.txt also drops a final packet behind a held output and passes. We
+did not work out which of its windows keep it clear of the difference.
 
 Case files
 ~~~~~~~~~~
@@ -128,7 +195,7 @@ for every expected record.
    cover, names, cover points that must be hit by the end of the case
    config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical", "writes a valid CONFIG, checks read-back, PENDING and ACTIVE, and passes it to the model"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
-   period, cycles, writes ROUND_PERIOD
+   period, cycles, "writes ROUND_PERIOD and checks the read-back; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
    noise, "data, meas, erase, independent", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``; the final round of a run has no measurement error"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
@@ -141,6 +208,7 @@ for every expected record.
    hold / release / idle, cycles, output hold and plain waiting
    irq, none, "interrupt masking and W1C"
    check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
+   clear_counters, none, "waits for every record, writes CTRL.CLR_COUNTERS, checks that the five counters, WORST_CYC, WORST_WIN and CTRL read 0, and counts the model's totals from there on"
    check_regs, none, reset values of the registers
    expect_pending / expect_observables, value, direct register checks
    stagger_rule, none, "checks every STAGGER value against the shared round count"
