@@ -224,6 +224,16 @@ becomes ready. CONFIG always reads back the last accepted set. Every window
 is decoded with the epoch of its first round, so a run never changes settings
 midway.
 
+A window becomes ready only after the window before it in the same stream
+has committed, and that moment depends on decode time and on output
+backpressure, which the ports do not show. So when such a set is written
+while the stream still has buffered rounds or a window in flight, the block
+is free to apply it from any of the stream's windows that are not yet ready,
+and the same freedom holds for an end mark that arrives then (it can end the
+next window early). Software that needs a change at a known round writes it
+once the stream is drained, that is, once every record of its earlier rounds
+has left, or starts a new run.
+
 FRAME_SEL and FRAME_DATA
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

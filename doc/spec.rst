@@ -359,6 +359,15 @@ end mark (see Input) never changes a ready window. Its mode (window size,
 basis, noise model, output format, distance, erasure) is the epoch of its
 first round, read when it becomes ready.
 
+Because a window becomes ready only when the one before it has committed,
+the window that an in-place configuration change or an end mark first
+reaches depends on decode time and output backpressure whenever it arrives
+while the stream has a window in flight. The interface leaves that choice
+free, and the reference model takes the earliest reading (it builds every
+window as soon as its last round is buffered), so a test that sends such a
+change or end mark while a window is in flight can disagree with the block
+without either being wrong.
+
 As an example with ``W = 6``, ``k = 0`` and a run of rounds 0 to 10 with
 round 10 final, the windows are rounds 0-5 (commit 0-2), 3-8 (commit 3-5),
 6-10 (final, commit 6-10).
