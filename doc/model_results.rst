@@ -52,7 +52,7 @@ from the full-size build. The cost model is:
 
    LOAD, "command depth + 2 per layer"
    every MERGE, ODD and GROW, "command depth + pipeline depth + 2 x completion depth"
-   MERGE and ODD propagation, "5 per hop (pipeline depth + 2 for a link) over the longest path from a root, plus the most vertex-layers one tile updates"
+   MERGE and ODD propagation, "4 per hop (pipeline depth + 2 for a link) over the longest path from a root, plus the most vertex-layers one tile updates"
    MERGE tokens, "token depth + access round trip + one per token, when any token is sent"
    GROW, "one hop plus the most odd vertex-layers of one tile"
    PEEL, "min depth, then per cluster min depth + access round trip x (BFS depth + 1), plus 2 per BFS list entry"
@@ -63,8 +63,8 @@ Results of ``make estimate``:
 .. csv-table::
    :header: Case, Rounds, Windows, Growth steps p99, Decode cycles p99, Latency p99, Worst X+Z pair, Cycles per window
 
-   "d = 17, one stream, both bases", 2000, 234, 2, 724, 1445, 1435, 9775
-   "d = 9, four streams, both bases", 20000, 17776, 2, 356, 722, 783, 5175
+   "d = 17, one stream, both bases", 2000, 234, 2, 629, 1273, 1261, 9775
+   "d = 9, four streams, both bases", 20000, 17776, 2, 315, 657, 696, 5175
 
 Under this cost model the latency target (99th percentile below 2,000
 cycles) and the throughput target (every pair of decodes within the rounds
