@@ -21,49 +21,54 @@ cxxflags=${MUTANT_CXXFLAGS:--O1 -std=c++17}
 # Tests in order of build cost, dearest first, so the long rows start early
 order="test-tile test-wm test-peel test-commit test-ingest test-csr"
 
-# One row: copy, apply, build, test, and the proof of a survivor that has one
-run_row() {
-  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
-  local copy=$work/$id at current count indent status
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -a "$work/base/." "$copy/"
-
-  # The row's line, or the one line that still holds its old text
-  if [ "$file" != - ]; then
-    if [ ! -f "$copy/$file" ]; then
-      echo "line-gone" > "$copy/result"
-      echo "$file is gone" > "$copy/reason"
-      return
+# Apply a row to the tree under ROOT: its own line, or the one line that still
+# holds its old text. On failure the result and its reason go to ROOT.
+apply_row() {
+  local root=$1 file=$2 line=$3 old=$4 new=$5 at current count indent
+  if [ ! -f "$root/$file" ]; then
+    echo "line-gone" > "$root/result"
+    echo "$file is gone" > "$root/reason"
+    return 1
+  fi
+  at=$line
+  current=$(sed -n "${line}p" "$root/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    count=$(sed 's/^[[:space:]]*//' "$root/$file" | grep -cxF -- "$old")
+    if [ "$count" = 0 ]; then
+      echo "line-gone" > "$root/result"
+      echo "old text no longer in $file" > "$root/reason"
+      return 1
+    elif [ "$count" != 1 ]; then
+      echo "line-ambiguous" > "$root/result"
+      echo "old text on $count lines of $file, none of them line $line" > "$root/reason"
+      return 1
     fi
-    at=$line
-    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-    if [ "$current" != "$old" ]; then
-      count=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -cxF -- "$old")
-      if [ "$count" = 0 ]; then
-        echo "line-gone" > "$copy/result"
-        echo "old text no longer in $file" > "$copy/reason"
-        return
-      elif [ "$count" != 1 ]; then
-        echo "line-ambiguous" > "$copy/result"
-        echo "old text on $count lines of $file, none of them line $line" > "$copy/reason"
-        return
-      fi
-      at=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1)
-    fi
+    at=$(sed 's/^[[:space:]]*//' "$root/$file" | grep -nxF -- "$old" | cut -d: -f1)
+  fi
 
-    indent=$(sed -n "${at}p" "$copy/$file" | sed 's/[^[:space:]].*//')
-    python3 - "$copy/$file" "$at" "$indent$new" <<'PY'
+  indent=$(sed -n "${at}p" "$root/$file" | sed 's/[^[:space:]].*//')
+  python3 - "$root/$file" "$at" "$indent$new" <<'PY'
 import sys
 path, line, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split('\n')
 lines[line - 1] = text
 open(path, 'w').write('\n'.join(lines))
 PY
-    if cmp -s "$copy/$file" "$work/base/$file"; then
-      echo "not-applied" > "$copy/result"
-      return
-    fi
+  if cmp -s "$root/$file" "$work/base/$file"; then
+    echo "not-applied" > "$root/result"
+    return 1
+  fi
+}
+
+# One row: copy, apply, build, test, and the proof of a survivor that has one
+run_row() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local copy=$work/$id status
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -a "$work/base/." "$copy/"
+  if [ "$file" != - ]; then
+    apply_row "$copy" "$file" "$line" "$old" "$new" || return
   fi
 
   # Build once, first, so a compile failure never counts as a kill; the test
@@ -84,11 +89,25 @@ PY
     return
   fi
 
-  # A survivor with a proof: every task must give its expected status. The
-  # proof reads the unmodified snapshot.
-  if [ "$file" != - ] && [ -f "$work/base/dv/mutants/proofs/$id.sby" ]; then
-    if (cd "$work/base/dv/mutants/proofs" && timeout "$limit" sby -f --prefix "$copy/proof" "$id.sby") \
-      > "$copy/proof.log" 2>&1; then
+  # A survivor with an equivalence proof against the unmodified snapshot. The
+  # same check must also find the proof's control row (a killed row of the
+  # same unit) not equivalent, or it shows nothing.
+  local proofs=$work/base/dv/mutants/proofs control
+  if [ "$file" != - ] && [ -f "$proofs/$id.eqy" ]; then
+    control=$work/$id-control
+    rm -rf "$control"
+    mkdir -p "$control"
+    cp -a "$work/base/rtl" "$control/"
+    if ! IFS=$'\t' read -r _ cfile cline _ _ cold cnew < <(awk -F'\t' -v id="$(cat "$proofs/$id.control")" \
+      '$1 == id' "$table") || ! apply_row "$control" "$cfile" "$cline" "$cold" "$cnew"; then
+      echo "proof-failed" > "$copy/result"
+      echo "control row $(cat "$proofs/$id.control" 2>/dev/null) could not be applied" > "$copy/reason"
+      return
+    fi
+    if JOBS=2 timeout "$limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$copy" \
+      "$copy/equiv" PASS > "$copy/proof.log" 2>&1 &&
+      JOBS=2 timeout "$limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$control" \
+        "$control/equiv" FAIL > "$copy/control.log" 2>&1; then
       echo "proved" > "$copy/result"
     else
       echo "proof-failed" > "$copy/result"
@@ -138,8 +157,8 @@ main() {
   fi
   echo "mutants: $(wc -l < "$rows") rows, $parallel at once, C++ flags '$cxxflags'"
 
-  export -f run_row
-  export work limit cxxflags
+  export -f apply_row run_row
+  export work limit cxxflags table
   tr '\n' '\0' < "$jobs" | xargs -0 -P "$parallel" -I{} bash -c '
     IFS=$'"'"'\t'"'"' read -r id file line test old new <<< "$1"
     run_row "$id" "$file" "$line" "$test" "$old" "$new"
@@ -180,7 +199,7 @@ main() {
     tally[$result]=$((${tally[$result]:-0} + 1))
     case $result in
       killed | waived) ;;
-      proved) echo "mutants: $id survived, proved equivalent by dv/mutants/proofs/$id.sby" ;;
+      proved) echo "mutants: $id survived, proved equivalent by eqy with dv/mutants/proofs/$id.eqy" ;;
       line-gone | line-ambiguous)
         echo "mutants: $id $result ($(cat "$work/$id/reason")), the table must be updated"
         failed=1
