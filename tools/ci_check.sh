@@ -3,7 +3,7 @@
 set -uo pipefail
 
 missing=0
-for tool in verilator slang yosys sby gatesyn; do
+for tool in verilator slang yosys sby eqy gatesyn; do
   if ! command -v "$tool" >/dev/null; then
     echo "CI: required tool '$tool' is not installed" >&2
     missing=1
