@@ -180,6 +180,45 @@ DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build)
   return depths;
 }
 
+// Decode tracking
+
+void DecodeTrack::load(uint64_t cycle) {
+  open = true;
+  peeling = false;
+  start = cycle;
+}
+
+void DecodeTrack::end(uint64_t cycle) {
+  last_end = cycle;
+  last_length = static_cast<uint32_t>(std::min<uint64_t>(cycle - start, kLengthCap));
+  open = false;
+  peeling = false;
+  ++ends;
+  if (last_length > longest) {
+    longest = last_length;
+    longest_window = ends;
+  }
+}
+
+// The window pulse follows peel_done by one cycle, and a clear wins over the
+// pulse of its own cycle. A decode that ended in the clear cycle is therefore
+// counted again as the first window after it.
+void DecodeTrack::clear(uint64_t cycle) {
+  const bool keep = ends > 0 && last_end == cycle;
+  ends = 0;
+  longest = 0;
+  longest_window = 0;
+  if (keep) {
+    ends = 1;
+    longest = last_length;
+    longest_window = last_length > 0 ? 1 : 0;
+  }
+}
+
+namespace {
+Harness* probe_harness = nullptr;
+}  // namespace
+
 // Harness
 
 Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
@@ -199,9 +238,11 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
   top_->s_axil_rready = 0;
   top_->eval();
   new_model(kuf::Config::reset_for(build_size()));
+  probe_harness = this;
 }
 
 Harness::~Harness() {
+  if (probe_harness == this) probe_harness = nullptr;
   if (top_) top_->final();
 #if VM_COVERAGE
   // One file per case, named by +verilator+coverage+file+
@@ -348,6 +389,12 @@ void Harness::tick() {
     throw Failure("read data without a read at cycle " + std::to_string(cycle_));
   }
 
+  // A write takes effect in the cycle before its response rises
+  if (!in_reset_ && lite_.clears_counters && !lite_.clear_seen && top_->s_axil_bvalid) {
+    lite_.clear_seen = true;
+    decodes_.clear(cycle_ - 1);
+  }
+
   top_->clk = 1;
   top_->eval();
   ++cycle_;
@@ -387,6 +434,29 @@ void Harness::tick() {
   }
 }
 
+void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done) {
+  ++decodes_.samples;
+  if (!rst_n) {
+    const uint64_t samples = decodes_.samples;
+    const uint64_t stray_done = decodes_.stray_done;
+    decodes_ = DecodeTrack();
+    decodes_.samples = samples;
+    decodes_.stray_done = stray_done;
+    return;
+  }
+
+  // An end and the next LOAD can share a cycle
+  if (peel_done) {
+    if (decodes_.open && decodes_.peeling) {
+      decodes_.end(cycle_);
+    } else {
+      ++decodes_.stray_done;
+    }
+  }
+  if (load) decodes_.load(cycle_);
+  if (peel && decodes_.open) decodes_.peeling = true;
+}
+
 bool Harness::irq() const { return top_->irq != 0; }
 
 void Harness::idle(int cycles) {
@@ -415,6 +485,7 @@ void Harness::write(uint32_t address, uint32_t data) {
   lite_.write = true;
   lite_.address = address;
   lite_.data = data;
+  lite_.clears_counters = address == KUF_REG_CTRL && (data & KUF_CTRL_CLR_COUNTERS) != 0;
   lite_.addr_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
   lite_.data_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
   const uint64_t start = cycle_;
@@ -803,3 +874,9 @@ void Harness::compute_latency() {
 }
 
 }  // namespace tb
+
+// Import of the decode probe, dv/harness/kuf_tb_probe.sv
+extern "C" void kuf_tb_probe_sample(unsigned char rst_n, unsigned char load, unsigned char peel,
+                                    unsigned char peel_done) {
+  if (tb::probe_harness) tb::probe_harness->probe_sample(rst_n, load, peel, peel_done);
+}

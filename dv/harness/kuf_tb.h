@@ -135,6 +135,24 @@ struct DepthConstants {
 };
 DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build);
 
+// Decodes as the probe in kuf_top sees them, counted since reset or a counter clear
+struct DecodeTrack {
+  static constexpr uint32_t kLengthCap = (1u << 20) - 1;
+  uint64_t samples = 0;  // probe samples since the harness started, kept over resets
+  bool open = false;     // a LOAD was seen and its decode has not ended
+  bool peeling = false;  // the open decode has had its PEEL command
+  uint64_t start = 0;
+  uint32_t ends = 0;
+  uint64_t stray_done = 0;  // peel_done outside the peel phase of a decode
+  uint64_t last_end = 0;
+  uint32_t last_length = 0;
+  uint32_t longest = 0;
+  uint32_t longest_window = 0;
+  void load(uint64_t cycle);
+  void end(uint64_t cycle);
+  void clear(uint64_t cycle);
+};
+
 class Harness {
  public:
   Harness(uint64_t seed, int argc, char** argv);
@@ -167,6 +185,10 @@ class Harness {
   // Watchdog on a wait with no progress
   void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
   bool irq() const;
+
+  // Called by the probe at every rising edge with the values before it
+  void probe_sample(bool rst_n, bool load, bool peel, bool peel_done);
+  const DecodeTrack& decodes() const { return decodes_; }
 
   kuf::Model& model() { return *model_; }
   void new_model(const kuf::Config& config);
@@ -245,7 +267,10 @@ class Harness {
     int addr_delay = 0;
     int data_delay = 0;
     uint32_t result = 0;
+    bool clears_counters = false;
+    bool clear_seen = false;
   } lite_;
+  DecodeTrack decodes_;
 
   // Timing of rounds and records for latency
   std::map<std::pair<int, uint32_t>, uint64_t> in_cycle_;

@@ -633,10 +633,10 @@ void CaseRunner::step_latency(const Step& step) {
               static_cast<unsigned long long>(p99), target);
 }
 
-// WORST_CYC counts from the first LOAD command to the last correction, which the ports do
-// not show. The harness brackets every decode from the acceptance of the window's last round
-// to the last beat of its first record, and below by the shortest phases the completion rule
-// allows, and checks WORST_CYC and WORST_WIN against both.
+// WORST_CYC and WORST_WIN must equal the longest decode the probe in kuf_top saw and the
+// window count of its end. The port bracket of every window, from the acceptance of its last
+// round to the last beat of its first record, and the shortest phases the completion rule
+// allows stay as further checks.
 void CaseRunner::check_worst_decode() {
   const std::vector<tb::WindowTiming>& order = tb_->service_order();
   const uint32_t windows = tb_->read(KUF_REG_WINDOWS);
@@ -644,6 +644,26 @@ void CaseRunner::check_worst_decode() {
   const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
   expect(order.size() == windows, "WINDOWS " + std::to_string(windows) + " but records of " +
                                       std::to_string(order.size()) + " windows left");
+
+  // Exact figures from the probe
+  const tb::DecodeTrack& decodes = tb_->decodes();
+  expect(decodes.samples > 0,
+         "the decode probe never reported, so this harness was built without "
+         "kuf_tb_probe.sv and WORST_CYC cannot be checked");
+  std::printf("  WORST_CYC %u at WORST_WIN %u; harness: longest decode %u cycles at window %u "
+              "of %u ended decodes\n",
+              worst, worst_win, decodes.longest, decodes.longest_window, decodes.ends);
+  expect(decodes.stray_done == 0, std::to_string(decodes.stray_done) +
+                                      " peel_done pulses came outside the peel phase of a decode");
+  expect(decodes.ends == windows, "WINDOWS " + std::to_string(windows) + ", expected " +
+                                      std::to_string(decodes.ends) + " ended decodes");
+  expect(worst == decodes.longest, "WORST_CYC " + std::to_string(worst) + ", expected " +
+                                       std::to_string(decodes.longest) +
+                                       " (longest decode in the harness)");
+  expect(worst_win == decodes.longest_window,
+         "WORST_WIN " + std::to_string(worst_win) + ", expected " +
+             std::to_string(decodes.longest_window) + " (window of the longest decode)");
+
   if (windows == 0) return;
   expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
   const tb::DepthConstants depths = tb::read_depths(defs_path_, tb::build_size());
@@ -664,7 +684,7 @@ void CaseRunner::check_worst_decode() {
   const kuf::WindowStats& stat = tb_->model().window_stats()[at.stat];
   const uint64_t lower = static_cast<uint64_t>(at.phases) * depths.shortest_phase();
   std::printf("  WORST_CYC %u at WORST_WIN %u (stream %d, basis %s, first seq %u, %d growth "
-              "steps); harness: longest decode bracket %llu cycles at window %zu, phases allow "
+              "steps); ports: longest decode bracket %llu cycles at window %zu, phases allow "
               "at least %llu\n",
               worst, worst_win, stat.stream, stat.basis == kuf::Basis::Z ? "Z" : "X",
               stat.first_seq, stat.growth_steps, static_cast<unsigned long long>(longest_upper),

@@ -14,6 +14,10 @@ HARNESS_RTL_DEPS := rtl/kuf_top.f rtl/checkers.f rtl/waivers.vlt \
                     $(wildcard rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 HARNESS_C_DEPS := $(HARNESS_SRC) dv/harness/kuf_tb.h dv/model/kuf_model.h sw/kuf_regs.h
 
+# The decode probe binds to wires of kuf_top, so the netlist build goes without it
+HARNESS_PROBE := dv/harness/kuf_tb_probe.sv
+HARNESS_RTL_DEPS += $(HARNESS_PROBE)
+
 # Random initial state of every register and memory without reset. The
 # generated model is large, so it is split into many files at a low
 # optimisation level, and it is only generated again when the RTL changes.
@@ -23,7 +27,7 @@ HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 HARNESS_VFLAGS  = --cc --exe --output-groups 48 --assert $(COVERAGE_FLAGS) \
                   --x-assign unique --x-initial unique \
                   -Wno-fatal -Wno-lint -Wno-style -Irtl/include rtl/waivers.vlt \
-                  -f rtl/kuf_top.f -f rtl/checkers.f --top-module kuf_top \
+                  -f rtl/kuf_top.f -f rtl/checkers.f $(HARNESS_PROBE) --top-module kuf_top \
                   -CFLAGS "-std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness -I$(ROOT)/sw" \
                   -o Vkuf_top_tb $(addprefix $(ROOT)/,$(HARNESS_SRC))
 
