@@ -167,10 +167,18 @@ strobed bytes replaced.
    0x044, FRAME_SEL, RW, 0, frame read selection (below)
    0x048, FRAME_DATA, RO, 0, 32 bits of the selected frame
 
-Counters are 32 bits and wrap. The decode length is counted from the window's
-first LOAD command to the cycle its last correction is handed to the commit
-unit, and it stops at 1,048,575 (20 bits) rather than wrapping, so a longer
-decode reads as that value in ``WORST_CYC``. ``ROUND_PERIOD`` 0 behaves as 1.
+Counters are 32 bits and wrap. ``ROUND_PERIOD`` 0 behaves as 1.
+
+A decode of one basis starts in the cycle the window manager issues LOAD to
+the array and ends in the cycle the peeling engine hands the window's last
+correction to the commit unit. A LOAD that comes before that end starts the
+decode again. The decode length is the end cycle minus the start cycle, and
+it stops at 1,048,575 (20 bits) rather than wrapping. A LOAD in cycle 100
+and the last correction in cycle 876 thus give 776. Every end counts as one
+window, so the n-th end after reset or a counter clear is WINDOWS count n. A
+decode longer than ``WORST_CYC`` replaces it and stores its WINDOWS count in
+``WORST_WIN``, and a tie keeps the older window. Reset and CLR_COUNTERS set
+both registers to 0.
 
 STATUS
 ~~~~~~

@@ -57,7 +57,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-dist-small, "dist_03.txt, dist_05.txt, dist_07.txt, dist_09.txt", "one stream at distance 3, 5, 7 and 9: both bases with W 6 and then W 2, basis X code-capacity with erasure, basis Z with erasure and W 8, both bases code-capacity with logical output"
    test-top-dist-large, "dist_11.txt, dist_13.txt, dist_15.txt, dist_17.txt", "one stream at distance 11, 13, 15 and 17: basis X phenomenological, basis Z code-capacity with erasure, both bases with erasure, both bases at the reset configuration (W 34)"
    test-top-traffic, traffic.txt, "four streams at distance 9 with erasure, then logical output with staggered starts, then three streams at distance 5 in code-capacity mode, with input gaps (p = 0.3) and output backpressure (p = 0.4)"
-   test-top-reset, reset.txt, "reset in mid-decode and in mid-packet, an AXI4-Lite read and a packet in the first cycle after each reset, then new runs compared with a fresh model"
+   test-top-reset, reset.txt, "reset in mid-decode and in mid-packet, an AXI4-Lite read and a packet in the first cycle after each reset, then new runs compared with a fresh model and WORST_CYC against the decodes since the last reset"
    test-top-config, config.txt, "every refused configuration (distance 0, 1, 4, 18 and 19, window 0, 1, 33, 35 and 36, basis 3, two and four streams above distance 9, a refused write while a set is pending), the interrupt mask and W1C, a short and a long packet, TID 2 and 3 with two streams, a short final packet that ends a run"
    test-top-corners, corners.txt, "a round in which every stabilizer fires, clusters on both boundaries (distance 3 at p = 0.12), measurement errors across the commit line, lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph"
    test-top-overflow, "overflow.txt, endmark.txt", "output held until ingest overflows, seven more rounds with finals among them dropped, then released, each round classified through DROP_OVF; a short final packet while windows of the stream wait behind a held output"
@@ -332,18 +332,41 @@ the bracket of that window.
 Decode length
 ~~~~~~~~~~~~~
 
-WORST_CYC is counted from a window's first LOAD command to the cycle its
-last correction is handed to the commit unit. Neither event is seen at the
-ports, so the harness cannot measure the same interval and brackets it
-instead. A decode cannot start before the window's last round is accepted,
-and it must end before the last beat of the window's first record, because
-that record needs the whole correction. From below, every MERGE, ODD and
-GROW phase lasts at least ``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH +
-2 * KUF_CPL_DEPTH`` cycles under the completion rule. Windows are numbered
-in the order their first records leave, which is the service order and so
-the WINDOWS count. Every latency step checks that WORST_CYC is at least the
-longest lower bound over all windows and lies within the bracket of the
-window that WORST_WIN names. Equality with a harness figure is not
-checkable. The bracket of the second basis of a window also holds the first
-basis's decode.
+The two events that bound a decode are wires inside ``kuf_top``, so we bind
+a small testbench probe (``dv/harness/kuf_tb_probe.sv``) to it in every
+Verilator build of the harness. At each rising clock edge the probe passes
+four values from before the edge to the harness through a DPI-C call:
+``rst_n``, a LOAD and a PEEL on the array command bus (``cmd_valid`` with
+``cmd_code``), and the peeling engine's ``peel_done``.
+
+The harness applies the decode length rule of the register table in the
+interface document by itself. A LOAD opens a decode and records its cycle,
+and a later LOAD before the end opens it again. PEEL marks the open decode as
+peeling, and ``peel_done`` in that state ends it. The length saturates at
+1,048,575 cycles, and the ends are numbered from reset or the last counter
+clear to give the window. A ``peel_done`` outside a decode's peel phase is
+counted as a fault. Reset clears the figures when the probe sees ``rst_n``
+low. A counter clear is placed in the cycle before its write response rises,
+and a decode that ended in that same cycle stays counted, because its window
+pulse comes one cycle later and so after the clear.
+
+Every latency step prints WORST_CYC and WORST_WIN next to the harness's own
+longest decode and its window, and it fails unless both pairs are equal,
+WINDOWS equals the number of ended decodes and no stray ``peel_done`` was
+seen. A harness built without the probe fails the step with a message that
+says so. The netlist build has no such wires and runs no latency step.
+
+The port bracket of the older check stays in place as a further check. A
+decode cannot start before the window's last round is accepted, and it must
+end before the last beat of the window's first record, because that record
+needs the whole correction. From below, every MERGE, ODD and GROW phase lasts
+at least ``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH + 2 * KUF_CPL_DEPTH`` cycles
+under the completion rule. Windows are numbered in the order their first
+records leave, which is the service order. WORST_CYC must be at least the
+longest lower bound over all windows and lie within the bracket of the
+window that WORST_WIN names. The bracket of the second basis of a window
+also holds the first basis's decode.
+
+The probe lies outside ``rtl/``, and its coverage is switched off, so the
+coverage figures still count only shipped RTL.
 
