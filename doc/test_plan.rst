@@ -327,7 +327,8 @@ At distance 17 the latency splits as follows (p50 / p99 in cycles): 554 /
 records, 418 / 646 until the end of the first Z record, and 96 / 96 for the
 Z records.
 WORST_CYC read 776 (window 107, an X window with two growth steps), inside
-the bracket of that window.
+the bracket of that window. The equality check of the decode length below
+has not been run on this target.
 
 Decode length
 ~~~~~~~~~~~~~
@@ -348,7 +349,9 @@ clear to give the window. A ``peel_done`` outside a decode's peel phase is
 counted as a fault. Reset clears the figures when the probe sees ``rst_n``
 low. A counter clear is placed in the cycle before its write response rises,
 and a decode that ended in that same cycle stays counted, because its window
-pulse comes one cycle later and so after the clear.
+pulse comes one cycle later and so after the clear. No case writes
+CLR_COUNTERS outside reset, so this clear rule is not exercised by the
+current cases.
 
 Every latency step prints WORST_CYC and WORST_WIN next to the harness's own
 longest decode and its window, and it fails unless both pairs are equal,
@@ -356,7 +359,7 @@ WINDOWS equals the number of ended decodes and no stray ``peel_done`` was
 seen. A harness built without the probe fails the step with a message that
 says so. The netlist build has no such wires and runs no latency step.
 
-The port bracket of the older check stays in place as a further check. A
+The harness also keeps a bracket from the port times as a further check. A
 decode cannot start before the window's last round is accepted, and it must
 end before the last beat of the window's first record, because that record
 needs the whole correction. From below, every MERGE, ODD and GROW phase lasts
