@@ -217,7 +217,7 @@ subtraction starts from a register, and the remaining ones only delay. An
 array of four tiles or fewer (the 4 x 1 array of a distance-3 build) has one
 level, so there the row and slot selects are both worked out from
 ``acc_tile`` in one cycle and registered once. ``make test-array-d3`` runs
-that case outside CI (see "Unit tests" in the test plan). The array gives
+that case. The array gives
 each tile the row selects of its own row and the rows above and below, and
 the slot selects of its own slot and its west and east far slots
 (``slot - 1 + (r even)`` and ``slot + (r even)``). Rows and slots past the edge
@@ -460,6 +460,7 @@ mode).
    READ or READ_MARK, response registered in cycle t + 2
    MARK or TOGGLE_PAR, word written at the end of cycle t + 1; responses to requests from cycle t + 1 on show it
    command, phase set in t + 1; ``cpl_active`` shows the new work from t + 2
+   growth command, scan in t + 1 and probe in t + 2; ``cpl_odd`` follows the new phase from t + 3
    any job, ``cpl_active`` stays high from t + 2 until its work and messages are done
 
 ODD and PEEL commands must arrive with stage 1 empty, which holds after a
@@ -540,6 +541,11 @@ the token unit have been quiet for ``CPL_DEPTH`` cycles, counting only from
 ``CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH`` cycles after the last command or
 toggle left the unit. A phase with no activity therefore lasts
 ``CMD_DEPTH + PIPE_DEPTH + 2 * CPL_DEPTH`` cycles from command to command.
+The quiet count is never shorter than two cycles, because ``cpl_odd``
+reaches the root one cycle after the holdoff (see the tile events above).
+With one-level trees (``CPL_DEPTH`` of 1, only the distance-3 build) a
+single quiet cycle would end MERGE on the previous phase's odd flag, so
+there the phase lasts one cycle longer.
 The window manager testbench (``make
 test-wm``) checks this length and the load rates above against behavioural
 models of the buffer, the array, the peeling engine and the commit unit.

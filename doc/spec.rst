@@ -208,14 +208,17 @@ Completion
 ----------
 
 A phase ends when the completion tree has reported no activity for
-``CPL_DEPTH`` consecutive cycles. The quiet count starts
+``CPL_DEPTH`` consecutive cycles, and for at least two. The quiet count starts
 ``CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH`` cycles after the
 command was issued, so quiet left over from the previous phase is never
-counted. Activity covers every tile (work list, scans, pipeline, link ports,
-pending token reports), every token-tree node, and every parity toggle that
-has been issued but has not yet passed the target tile's pipeline. The
-retiming slices of the tile links only add latency and never change a
-result.
+counted. The odd flag needs the second quiet cycle when the trees are one
+level deep (the 4 x 1 array of a distance-3 build), because a tile first
+samples it on the second cycle of a phase and it reaches the root
+``CMD_DEPTH + CPL_DEPTH + 3`` cycles after the command. Activity covers
+every tile (work list, scans, pipeline, link ports, pending token reports),
+every token-tree node, and every parity toggle that has been issued but has
+not yet passed the target tile's pipeline. The retiming slices of the tile
+links only add latency and never change a result.
 
 Completion bound
 ~~~~~~~~~~~~~~~~

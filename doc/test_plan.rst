@@ -23,12 +23,12 @@ Unit tests
    test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
    test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34, every token root inside the loaded layers"
    test-array-slices3, tile array, "the same seeds as test-array with three retiming slices per link"
-   test-array-d3, tile array, "the checks of test-array on the 4 x 1 x 6 array of a distance-3 build, whose trees and access selects are one register deep, link slices 0 and 3. It stays outside CI because about half its cases read ``cpl_odd`` low at the end of MERGE although odd clusters remain. With one-level trees the odd flag reaches the root one cycle after the completion rule ends the phase (a known issue)"
+   test-array-d3, tile array, "the checks of test-array on the 4 x 1 x 6 array of a distance-3 build, whose trees and access selects are one register deep, link slices 0 and 3, with the completion rule's two quiet cycles that the odd flag needs there"
    test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
    test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure, one beat per cycle over every window with ``m_axis_tready`` held high"
    test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound"
    test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
-   test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service"
+   test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service, and the phase sequence with the tree depths of the full array, a small array and the distance-3 build, against an odd flag that shows the opposite value until ``CMD_DEPTH + CPL_DEPTH + 3`` cycles after each command"
 
 Two array targets break the PEEL rule of the specification (Decode) on
 purpose and stay outside CI. ``make test-array-no-peel`` runs the random

@@ -33,6 +33,9 @@ namespace {
 const int CMD_DEPTH = ARRAY_PARAM(CMD_DEPTH);
 const int PIPE_DEPTH = ARRAY_PARAM(PIPE_DEPTH);
 const int CPL_DEPTH = ARRAY_PARAM(CPL_DEPTH);
+// The odd flag reaches the root one cycle after the holdoff, so a phase
+// needs two quiet cycles even where the trees are one level deep
+const int QUIET_CYCLES = std::max(CPL_DEPTH, 2);
 const int ACC_LATENCY = ARRAY_PARAM(ACC_LATENCY);
 const int MIN_DEPTH = ARRAY_PARAM(MIN_DEPTH);
 const int ARRAY_ROWS = ARRAY_PARAM(ROWS);
@@ -261,7 +264,7 @@ class Bench {
     int quiet = 0;
     std::deque<int> toggles;
     std::uniform_int_distribution<int> percent(0, 99);
-    while (quiet < CPL_DEPTH) {
+    while (quiet < QUIET_CYCLES) {
       const bool ready = percent(rng_) < 70;
       top_->token_ready = ready;
       top_->eval();

@@ -34,15 +34,9 @@ ARRAY_NO_PEEL_CHECKER := $(ARRAY_BUILD)/nopeel_checker/kuf_array_checker.sv
 ARRAY_CHECKERS_nopeel := $(ARRAY_NO_PEEL_CHECKER) $(filter-out %/kuf_array_checker.sv,$(ARRAY_CHECKERS))
 array_checkers = $(or $(ARRAY_CHECKERS_$(1)),$(ARRAY_CHECKERS))
 
-# Known issue, kept out of CI: on the 4 x 1 x 6 array about half the cases
-# read cpl_odd low at the end of MERGE although odd clusters remain, and
-# high after the reads that follow. A copy of the testbench that waits one
-# more quiet cycle passed every case of both seeds with 0 and 3 link slices,
-# so with one-level trees the odd flag reaches the root one cycle after the
-# completion rule ends the phase. The window manager uses the same rule.
 ARRAY_D3_ARGS     := +cases=30 +max_distance=3 +max_layers=6
 
-TEST_TARGETS += test-array test-array-slices3 test-array-d5
+TEST_TARGETS += test-array test-array-slices3 test-array-d5 test-array-d3
 
 # The simulator's model of the array is built once per variant as a library,
 # so a testbench change only recompiles the testbench. It is compiled at -O1

@@ -34,7 +34,7 @@ define coverage_seeds
 endef
 
 # Tests whose own runs are merged, with the files their runs depend on
-COVERAGE_TESTS := test-array test-array-slices3 test-array-d5 $(HARNESS_TESTS) \
+COVERAGE_TESTS := test-array test-array-slices3 test-array-d5 test-array-d3 $(HARNESS_TESTS) \
     test-top-writeback-full-rate coverage-top-extra
 COVERAGE_HARNESS_DEPS := $(wildcard $(HARNESS_CASES)/*.txt) dv/harness/unit.mk $(COVERAGE_RUN)
 $(foreach test,$(filter-out test-top-d5-% test-top-slices3-%,$(HARNESS_TESTS)) test-top-writeback-full-rate coverage-top-extra,\
@@ -45,7 +45,8 @@ $(foreach test,$(filter test-top-d5-%,$(HARNESS_TESTS)),\
 COVERAGE_DEPS_test-array := $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 COVERAGE_DEPS_test-array-slices3 := $(ARRAY_BUILD)/small_s3/Vkuf_tile_array
 COVERAGE_DEPS_test-array-d5 := $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_tile_array
-$(foreach test,test-array test-array-slices3 test-array-d5,\
+COVERAGE_DEPS_test-array-d3 := $(ARRAY_BUILD)/d3_s0/Vkuf_tile_array $(ARRAY_BUILD)/d3_s3/Vkuf_tile_array
+$(foreach test,test-array test-array-slices3 test-array-d5 test-array-d3,\
     $(eval COVERAGE_DEPS_$(test) += dv/array/unit.mk $(COVERAGE_RUN)))
 
 define coverage_reuse

@@ -917,7 +917,13 @@ class Bench {
     cpl_line_.push_back(internal_active(now));
     dut_->cpl_active = cpl_line_.front();
     cpl_line_.pop_front();
-    dut_->cpl_odd = (phase_ == Phase::Merge) && grows_seen_ < grow_target_;
+    // The tile's odd flag follows a new phase only after the command tree, a
+    // scan turn, the probe and its flag register, and then the completion
+    // tree. Until then it shows the opposite value, so a phase that ends too
+    // early reads it wrong.
+    const bool odd = (phase_ == Phase::Merge) && grows_seen_ < grow_target_;
+    const bool odd_arrived = now >= last_cmd_cycle_ + kCmdDepth + kCplDepth + 3;
+    dut_->cpl_odd = odd_arrived ? odd : !odd;
 
     // Commit takes descriptors with random stalls
     dut_->desc_ready = uniform() < desc_ready_rate;
@@ -1147,7 +1153,7 @@ class Bench {
                     first_layers_[3]);
       }
     }
-    if (worst_quiet_phase_ > kCmdDepth + kPipeDepth + 2 * kCplDepth)
+    if (worst_quiet_phase_ > kCmdDepth + kPipeDepth + kCplDepth + std::max(kCplDepth, 2))
       fail("a quiet phase took " + std::to_string(worst_quiet_phase_) + " cycles");
   }
 };

@@ -1,15 +1,18 @@
 # Window manager testbench, built with the full array's depths (trees of
-# ceil(log4(144)) = 4 levels and the tile pipeline) and with those of a small array
+# ceil(log4(144)) = 4 levels and the tile pipeline), with those of a small
+# array and with the one-level trees of the distance-3 build
 
 WM_BUILD := $(BUILD)/wm
 WM_SOURCES := $(addprefix $(ROOT)/,$(shell cat rtl/kuf_window_manager.f)) \
     $(ROOT)/rtl/checkers/kuf_wm_checker.sv
-WM_VARIANTS := full small
+WM_VARIANTS := full small d3
 wm_header = $(shell awk '$$2 == "$(1)" {print $$3}' rtl/include/kuf_defs.vh)
 WM_DEPTHS_full := 4 $(call wm_header,KUF_TILE_PIPE_DEPTH) 4
 WM_DEPTHS_small := 2 2 2
+WM_DEPTHS_d3 := 1 $(call wm_header,KUF_TILE_PIPE_DEPTH) 1
 WM_RUN_full := 3
 WM_RUN_small := 1
+WM_RUN_d3 := 1
 
 TEST_TARGETS += test-wm
 LINT_BUILDS += kuf_window_manager

@@ -46,6 +46,7 @@ module kuf_wm_checker #(
   localparam SLOTS = `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW);
   localparam SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
   localparam HOLDOFF = CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH;
+  localparam QUIET_CYCLES = (CPL_DEPTH > 2) ? CPL_DEPTH : 2;
   localparam SEQ_W = `KUF_SEQ_W;
 
   // Issued toggles and completion history
@@ -76,7 +77,7 @@ module kuf_wm_checker #(
   phase_end_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_done |-> !cpl_active && !token_valid && !token_busy &&
-                     quiet_cycles >= CPL_DEPTH - 1);
+                     quiet_cycles >= QUIET_CYCLES - 1);
 
   phase_end_after_toggles :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,9 +4,10 @@
 // window of that basis, LOAD, then MERGE, ODD and GROW until MERGE leaves no
 // odd root, then PEEL and hand the access bus to the peeling engine. A phase
 // ends once the completion root, the token root, the token split and every
-// toggle still inside a tile pipeline have been quiet for CPL_DEPTH cycles,
-// counted only from CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH cycles after the last
-// command or toggle, so quiet left over from the previous phase never counts.
+// toggle still inside a tile pipeline have been quiet for CPL_DEPTH cycles (at
+// least two), counted only from CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH cycles after
+// the last command or toggle, so quiet left over from the previous phase never
+// counts.
 
 `include "kuf_defs.vh"
 
@@ -88,12 +89,17 @@ module kuf_wm_sequencer #(
     output wire                        phase_done
 );
 
+  // A tile first samples its odd flag on the second cycle of a phase, so the
+  // flag reaches the root CMD_DEPTH + CPL_DEPTH + 3 cycles after the command,
+  // one cycle after the holdoff. We wait for at least two quiet cycles to
+  // cover it, because one-level trees would otherwise end MERGE on a stale flag.
   localparam HOLDOFF = CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH;
+  localparam QUIET_CYCLES = (CPL_DEPTH > 2) ? CPL_DEPTH : 2;
   localparam HOLDOFF_W = $clog2(HOLDOFF + 1);
-  localparam QUIET_W = $clog2(CPL_DEPTH + 1);
+  localparam QUIET_W = $clog2(QUIET_CYCLES + 1);
   localparam GAP_W = $clog2(PIPE_DEPTH + 1);
   localparam integer HOLDOFF_LAST = HOLDOFF - 1;
-  localparam integer QUIET_COUNT = CPL_DEPTH - 1;
+  localparam integer QUIET_COUNT = QUIET_CYCLES - 1;
   localparam integer GAP_COUNT = PIPE_DEPTH - 1;
   localparam [HOLDOFF_W-1:0] HOLDOFF_LOAD = HOLDOFF_LAST[HOLDOFF_W-1:0];
   localparam [QUIET_W-1:0] QUIET_LAST = QUIET_COUNT[QUIET_W-1:0];
