@@ -8,7 +8,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 
 # Whole-design read: latches, loops, undriven and multiply driven nets are
 # refused. A build takes the file list and parameters of its lint entry.
-ELAB_BUILDS ?= $(filter kuf_top kuf_top_d5,$(LINT_BUILDS))
+ELAB_BUILDS ?= $(filter kuf_top kuf_top_d5 kuf_top_d3,$(LINT_BUILDS))
 ELAB_BUILDS := $(if $(ELAB_BUILDS),$(ELAB_BUILDS),$(LINT_BUILDS))
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
