@@ -63,6 +63,10 @@ distance-5 cases) and ``make test-top-d5-limit`` (sets beyond the build).
 Its 16 round slots per stream hold fewer rounds than those cases send back to
 back, so there the harness sends one round every 575 cycles, the reset round
 period (``+round_spacing=575``).
+The build of distance 3 and W = 6 is the only one whose trees are one level
+deep. ``make lint`` and ``make elab`` cover it as ``kuf_top_d3``, and
+``make test-top-d3-dist`` runs the distance-3 cases on it with the same round
+spacing, since it also has 16 round slots per stream.
 The reference model takes the same two sizes (``kuf::BuildSize``), and
 ``make test-model`` checks that three builds give the same records for
 distances 3 and 5.

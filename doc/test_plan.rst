@@ -79,6 +79,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-review-frames, review_frames.txt, "second review case 15"
    test-top-writeback-full-rate, writeback_full_rate.txt, "back-to-back packets on four streams at distance 9 with erasure while windows load and commit (mask, then logical output, then output backpressure p = 0.4), then one stream at distance 11 without erasure, whose rows want every ingest cycle; the buffer checker asserts the write-back bound on every write-back"
    test-top-d5-dist, "dist_03.txt, dist_05.txt, overflow.txt", "the harness built at distance 5 with W = 10 (16 round slots per stream), rounds spaced 575 cycles apart"
+   test-top-d3-dist, dist_03.txt, "the harness built at distance 3 with W = 6 (one-level trees, 16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d5-limit, build_limit.txt, "on the distance-5 build, distance 7 and W = 12 refused with BAD_CONFIG and the old configuration kept"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
    test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"

@@ -37,11 +37,12 @@ endef
 COVERAGE_TESTS := test-array test-array-slices3 test-array-d5 test-array-d3 $(HARNESS_TESTS) \
     test-top-writeback-full-rate coverage-top-extra
 COVERAGE_HARNESS_DEPS := $(wildcard $(HARNESS_CASES)/*.txt) dv/harness/unit.mk $(COVERAGE_RUN)
-$(foreach test,$(filter-out test-top-d5-% test-top-slices3-%,$(HARNESS_TESTS)) test-top-writeback-full-rate coverage-top-extra,\
+$(foreach test,$(filter-out test-top-d5-% test-top-d3-% test-top-slices3-%,$(HARNESS_TESTS)) test-top-writeback-full-rate coverage-top-extra,\
     $(eval COVERAGE_DEPS_$(test) := $(HARNESS_BIN) $(COVERAGE_HARNESS_DEPS)))
 COVERAGE_DEPS_test-top-slices3-corners := $(HARNESS_SLICES3_BIN) $(COVERAGE_HARNESS_DEPS)
 $(foreach test,$(filter test-top-d5-%,$(HARNESS_TESTS)),\
     $(eval COVERAGE_DEPS_$(test) := $(HARNESS_D5_BIN) $(COVERAGE_HARNESS_DEPS)))
+COVERAGE_DEPS_test-top-d3-dist := $(HARNESS_D3_BIN) $(COVERAGE_HARNESS_DEPS)
 COVERAGE_DEPS_test-array := $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 COVERAGE_DEPS_test-array-slices3 := $(ARRAY_BUILD)/small_s3/Vkuf_tile_array
 COVERAGE_DEPS_test-array-d5 := $(ARRAY_BUILD)/d5_s0/Vkuf_tile_array $(ARRAY_BUILD)/d5_s3/Vkuf_tile_array

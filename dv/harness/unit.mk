@@ -4,6 +4,7 @@ HARNESS_BUILD := $(BUILD)/harness
 HARNESS_BIN   := $(HARNESS_BUILD)/obj/Vkuf_top_tb
 HARNESS_SLICES3_BIN := $(HARNESS_BUILD)/obj_slices3/Vkuf_top_tb
 HARNESS_D5_BIN := $(HARNESS_BUILD)/obj_d5/Vkuf_top_tb
+HARNESS_D3_BIN := $(HARNESS_BUILD)/obj_d3/Vkuf_top_tb
 HARNESS_CASES := dv/tests/cases
 
 # Model library sources without the model's own mains
@@ -37,13 +38,17 @@ $(HARNESS_BUILD)/obj_slices3/.generated: $(HARNESS_RTL_DEPS)
 	$(VERILATOR) $(HARNESS_VFLAGS) -GLINK_SLICES=3 --Mdir $(HARNESS_BUILD)/obj_slices3
 	@touch $@
 
-# The distance-5, W = 10 build, with the model told the same size
+# Smaller builds, with the model told the same size: distance 5 and W = 10,
+# and distance 3 and W = 6, the only one whose trees are one level deep
 HARNESS_D5_SIZE := MAX_DISTANCE=5 MAX_WINDOW=10
+HARNESS_D3_SIZE := MAX_DISTANCE=3 MAX_WINDOW=6
 
-$(HARNESS_BUILD)/obj_d5/.generated: $(HARNESS_RTL_DEPS)
+.PRECIOUS: $(HARNESS_BUILD)/obj_d%/.generated
+
+$(HARNESS_BUILD)/obj_d%/.generated: $(HARNESS_RTL_DEPS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(HARNESS_VFLAGS) $(addprefix -G,$(HARNESS_D5_SIZE)) \
-	  -CFLAGS "$(addprefix -DKUF_TB_,$(HARNESS_D5_SIZE))" --Mdir $(HARNESS_BUILD)/obj_d5
+	$(VERILATOR) $(HARNESS_VFLAGS) $(addprefix -G,$(HARNESS_D$*_SIZE)) \
+	  -CFLAGS "$(addprefix -DKUF_TB_,$(HARNESS_D$*_SIZE))" --Mdir $(@D)
 	@touch $@
 
 # The generated makefile does not track the harness headers, so the few
@@ -56,9 +61,9 @@ $(HARNESS_SLICES3_BIN): $(HARNESS_BUILD)/obj_slices3/.generated $(HARNESS_C_DEPS
 	rm -f $(HARNESS_BUILD)/obj_slices3/kuf_*.o
 	$(MAKE) -C $(HARNESS_BUILD)/obj_slices3 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
 
-$(HARNESS_D5_BIN): $(HARNESS_BUILD)/obj_d5/.generated $(HARNESS_C_DEPS)
-	rm -f $(HARNESS_BUILD)/obj_d5/kuf_*.o
-	$(MAKE) -C $(HARNESS_BUILD)/obj_d5 -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
+$(HARNESS_BUILD)/obj_d%/Vkuf_top_tb: $(HARNESS_BUILD)/obj_d%/.generated $(HARNESS_C_DEPS)
+	rm -f $(@D)/kuf_*.o
+	$(MAKE) -C $(@D) -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
 
 # Target runs: optimised build with two simulation threads
 HARNESS_FAST_BIN := $(HARNESS_BUILD)/obj_fast/Vkuf_top_tb
@@ -81,7 +86,7 @@ harness-fast: $(HARNESS_FAST_BIN)
 HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top-traffic \
                  test-top-reset test-top-config test-top-corners test-top-overflow \
                  test-top-review-writeback test-top-review-config test-top-review-stagger \
-                 test-top-review-frames test-top-d5-dist test-top-d5-limit
+                 test-top-review-frames test-top-d5-dist test-top-d5-limit test-top-d3-dist
 
 .PHONY: harness $(HARNESS_TESTS) test-top-slices3
 harness: $(HARNESS_BIN)
@@ -142,6 +147,11 @@ test-top-d5-dist: $(HARNESS_D5_BIN)
 test-top-d5-limit: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,build_limit,$(HARNESS_D5_SPACING))
 
+# The distance-3, W = 6 build also has 16 round slots per stream, so its
+# rounds come at the same spacing
+test-top-d3-dist: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,dist_03,$(HARNESS_D5_SPACING))
+
 # Same seeds with three retiming slices per link, a second model build, so
 # it stays outside CI
 # Three retiming slices per link on the corner cases, in CI; the distance
@@ -183,13 +193,14 @@ target-accuracy-rtl: $(HARNESS_FAST_BIN)
 
 TEST_TARGETS += $(HARNESS_TESTS)
 
-# Lint of the distance-5, W = 10 build. Verilator sizes the parameters given on
-# its command line, so the tile's compares with them need a waiver here only.
-LINT_BUILDS += kuf_top_d5
+# Lint of the distance-5 and distance-3 builds
+LINT_BUILDS += kuf_top_d5 kuf_top_d3
 LINT_TOP_kuf_top_d5 := kuf_top
 LINT_LIST_kuf_top_d5 := kuf_top
 LINT_PARAMS_kuf_top_d5 := $(addprefix -G,$(HARNESS_D5_SIZE))
-LINT_WAIVERS_kuf_top_d5 := dv/harness/lint_d5.vlt
+LINT_TOP_kuf_top_d3 := kuf_top
+LINT_LIST_kuf_top_d3 := kuf_top
+LINT_PARAMS_kuf_top_d3 := $(addprefix -G,$(HARNESS_D3_SIZE))
 
 # Write-back bound and output rate with ingest at full rate
 .PHONY: test-top-writeback-full-rate

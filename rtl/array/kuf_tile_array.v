@@ -216,7 +216,8 @@ module kuf_tile_array #(
         localparam TILE = row * SLOTS + slot;
         localparam EVEN = (row % 2 == 0) ? 1 : 0;
         localparam COLUMN = 2 * slot + 1 + EVEN;
-        localparam [`KUF_TILE_W-1:0] ID_BASE = TILE + 1;
+        localparam integer ID_VALUE = TILE + 1;
+        localparam [`KUF_TILE_W-1:0] ID_BASE = ID_VALUE[`KUF_TILE_W-1:0];
 
         wire [VALID_W-1:0] valid = tile_valid[TILE*VALID_W+:VALID_W];
         wire [ DATA_W-1:0] data = tile_data[TILE*DATA_W+:DATA_W];

@@ -53,8 +53,10 @@ module kuf_tile_decode #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [`KUF_DIST_W:0] ROW = row;
-      localparam [TILE_W:0] FIRST = row * SLOTS;
-      localparam [TILE_W:0] NEXT = (row + 1) * SLOTS;
+      localparam integer FIRST_VALUE = row * SLOTS;
+      localparam integer NEXT_VALUE = (row + 1) * SLOTS;
+      localparam [TILE_W:0] FIRST = FIRST_VALUE[TILE_W:0];
+      localparam [TILE_W:0] NEXT = NEXT_VALUE[TILE_W:0];
 
       always @(posedge clk) begin
         if (!rst_n) begin

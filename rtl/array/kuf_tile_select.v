@@ -64,6 +64,8 @@ module kuf_tile_select #(
   localparam ID_W = `KUF_ID_W;
   localparam MSG_W = `KUF_MSG_W;
   localparam LINKS = `KUF_LINKS;
+  localparam integer LAYER_COUNT = LAYERS;
+  localparam [LAYER_W:0] LAYER_LIMIT = LAYER_COUNT[LAYER_W:0];
 
   localparam [1:0] SOURCE_LOAD = 2'd0;
   localparam [1:0] SOURCE_ACCESS = 2'd1;
@@ -127,7 +129,8 @@ module kuf_tile_select #(
     acc_row_north && acc_slot_east,
     acc_row_north && acc_slot_west
   };
-  wire access_take = acc_valid && (acc_layer < LAYERS) && (access_target || (|access_neighbour));
+  wire access_take = acc_valid && ({1'b0, acc_layer} < LAYER_LIMIT) &&
+      (access_target || (|access_neighbour));
   wire [2:0] access_port = access_target ? ACCESS_TARGET : {
     1'b0, access_neighbour[3] | access_neighbour[2], access_neighbour[3] | access_neighbour[1]
   };
