@@ -352,7 +352,7 @@ instead. A decode cannot start before the window's last round is accepted,
 and it must end before the last beat of the window's first record, because
 that record needs the whole correction. From below, every MERGE, ODD and
 GROW phase lasts at least ``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH +
-2 * KUF_CPL_DEPTH`` cycles under the completion rule. Windows are numbered
+KUF_CPL_DEPTH + max(KUF_CPL_DEPTH, 2)`` cycles under the completion rule. Windows are numbered
 in the order their first records leave, which is the service order and so
 the WINDOWS count. Every latency step checks that WORST_CYC is at least the
 longest lower bound over all windows and lies within the bracket of the

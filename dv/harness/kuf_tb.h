@@ -2,6 +2,7 @@
 #ifndef KUF_TB_H
 #define KUF_TB_H
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -130,8 +131,10 @@ struct DepthConstants {
   int command = 0;
   int tile_pipe = 0;
   int completion = 0;
-  // Shortest phase the completion rule allows
-  int shortest_phase() const { return command + tile_pipe + 2 * completion; }
+  // Shortest phase the completion rule allows, with at least two quiet cycles
+  int shortest_phase() const {
+    return command + tile_pipe + completion + std::max(completion, 2);
+  }
 };
 DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build);
 
