@@ -63,6 +63,10 @@ distance-5 cases) and ``make test-top-d5-limit`` (sets beyond the build).
 Its 16 round slots per stream hold fewer rounds than those cases send back to
 back, so there the harness sends one round every 575 cycles, the reset round
 period (``+round_spacing=575``).
+The build of distance 3 and W = 6 is the only one whose trees are one level
+deep. ``make lint`` and ``make elab`` cover it as ``kuf_top_d3``, and
+``make test-top-d3-dist`` runs the distance-3 cases on it with the same round
+spacing, since it also has 16 round slots per stream.
 The reference model takes the same two sizes (``kuf::BuildSize``), and
 ``make test-model`` checks that three builds give the same records for
 distances 3 and 5.
@@ -217,7 +221,7 @@ subtraction starts from a register, and the remaining ones only delay. An
 array of four tiles or fewer (the 4 x 1 array of a distance-3 build) has one
 level, so there the row and slot selects are both worked out from
 ``acc_tile`` in one cycle and registered once. ``make test-array-d3`` runs
-that case outside CI (see "Unit tests" in the test plan). The array gives
+that case. The array gives
 each tile the row selects of its own row and the rows above and below, and
 the slot selects of its own slot and its west and east far slots
 (``slot - 1 + (r even)`` and ``slot + (r even)``). Rows and slots past the edge
@@ -460,6 +464,7 @@ mode).
    READ or READ_MARK, response registered in cycle t + 2
    MARK or TOGGLE_PAR, word written at the end of cycle t + 1; responses to requests from cycle t + 1 on show it
    command, phase set in t + 1; ``cpl_active`` shows the new work from t + 2
+   growth command, scan in t + 1 and probe in t + 2; ``cpl_odd`` follows the new phase from t + 3
    any job, ``cpl_active`` stays high from t + 2 until its work and messages are done
 
 ODD and PEEL commands must arrive with stage 1 empty, which holds after a
@@ -540,6 +545,11 @@ the token unit have been quiet for ``CPL_DEPTH`` cycles, counting only from
 ``CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH`` cycles after the last command or
 toggle left the unit. A phase with no activity therefore lasts
 ``CMD_DEPTH + PIPE_DEPTH + 2 * CPL_DEPTH`` cycles from command to command.
+The quiet count is never shorter than two cycles, because ``cpl_odd``
+reaches the root one cycle after the holdoff (see the tile events above).
+With one-level trees (``CPL_DEPTH`` of 1, only the distance-3 build) a
+single quiet cycle would end MERGE on the previous phase's odd flag, so
+there the phase lasts one cycle longer.
 The window manager testbench (``make
 test-wm``) checks this length and the load rates above against behavioural
 models of the buffer, the array, the peeling engine and the commit unit.
