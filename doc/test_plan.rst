@@ -69,7 +69,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-d5-dist, "dist_03.txt, dist_05.txt, overflow.txt", "the harness built at distance 5 with W = 10 (16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d5-limit, build_limit.txt, "on the distance-5 build, distance 7 and W = 12 refused with BAD_CONFIG and the old configuration kept"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
-   test-top-slices3, dist_*.txt, "the distance cases with three retiming slices per link, same seeds; a second model build, outside CI"
+   test-top-slices3, "the 23 case files of the full-size targets", "every case of the targets above that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
    test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"

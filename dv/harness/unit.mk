@@ -95,41 +95,26 @@ define harness_cases
 	  touch $(RUNS)/$@/.passed
 endef
 
-test-top-smoke: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,smoke)
+# A test of the full-size build: target, case names. The three-slice build
+# runs the cases of every such test.
+define harness_full_test
+HARNESS_FULL_CASES += $(2)
+$(1): $$(HARNESS_BIN)
+	$$(call harness_cases,$$(HARNESS_BIN),full,$(2))
+endef
 
-test-top-dist-small: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,dist_03 dist_05 dist_07 dist_09)
-
-test-top-dist-large: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,dist_11 dist_13 dist_15 dist_17)
-
-test-top-traffic: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,traffic)
-
-test-top-reset: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,reset)
-
-test-top-config: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,config)
-
-test-top-corners: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,corners)
-
-test-top-overflow: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,overflow endmark)
-
-test-top-review-writeback: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,review_writeback)
-
-test-top-review-config: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,review_config)
-
-test-top-review-stagger: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,review_stagger)
-
-test-top-review-frames: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,review_frames)
+$(eval $(call harness_full_test,test-top-smoke,smoke))
+$(eval $(call harness_full_test,test-top-dist-small,dist_03 dist_05 dist_07 dist_09))
+$(eval $(call harness_full_test,test-top-dist-large,dist_11 dist_13 dist_15 dist_17))
+$(eval $(call harness_full_test,test-top-traffic,traffic))
+$(eval $(call harness_full_test,test-top-reset,reset))
+$(eval $(call harness_full_test,test-top-config,config))
+$(eval $(call harness_full_test,test-top-corners,corners))
+$(eval $(call harness_full_test,test-top-overflow,overflow endmark))
+$(eval $(call harness_full_test,test-top-review-writeback,review_writeback))
+$(eval $(call harness_full_test,test-top-review-config,review_config))
+$(eval $(call harness_full_test,test-top-review-stagger,review_stagger))
+$(eval $(call harness_full_test,test-top-review-frames,review_frames))
 
 # The build of distance 5 and W = 10: its own distances, and sets beyond it.
 # Its 16 round slots per stream hold fewer rounds than the cases send back to
@@ -142,17 +127,16 @@ test-top-d5-dist: $(HARNESS_D5_BIN)
 test-top-d5-limit: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,build_limit,$(HARNESS_D5_SPACING))
 
-# Same seeds with three retiming slices per link, a second model build, so
-# it stays outside CI
-# Three retiming slices per link on the corner cases, in CI; the distance
-# cases with three slices stay outside it
+# Three retiming slices per link on the corner cases, in CI
 HARNESS_TESTS += test-top-slices3-corners
 
 test-top-slices3-corners: $(HARNESS_SLICES3_BIN)
 	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,corners)
 
+# Every case of the full-size tests with three slices and the same seeds. It
+# stays outside CI because it needs a second full-size model build.
 test-top-slices3: $(HARNESS_SLICES3_BIN)
-	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,$(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/dist_*.txt)))))
+	$(call harness_cases,$(HARNESS_SLICES3_BIN),slices3,$(HARNESS_FULL_CASES))
 
 # Throughput, latency and overflow at full size. The short distance-17 run and
 # the overflow cases join CI, the long runs use the optimised build and stay out.
@@ -162,14 +146,9 @@ ACCURACY_MINUTES ?= 30
 .PHONY: test-top-target-d17 test-top-overflow-d17 test-top-overflow-d9x4
 .PHONY: target-latency-d17 target-latency-d9x4 target-accuracy-rtl
 
-test-top-target-d17: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,target_d17_short)
-
-test-top-overflow-d17: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,overflow_d17)
-
-test-top-overflow-d9x4: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,overflow_d9x4)
+$(eval $(call harness_full_test,test-top-target-d17,target_d17_short))
+$(eval $(call harness_full_test,test-top-overflow-d17,overflow_d17))
+$(eval $(call harness_full_test,test-top-overflow-d9x4,overflow_d9x4))
 
 target-latency-d17: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17.txt
@@ -193,7 +172,6 @@ LINT_WAIVERS_kuf_top_d5 := dv/harness/lint_d5.vlt
 
 # Write-back bound and output rate with ingest at full rate
 .PHONY: test-top-writeback-full-rate
-test-top-writeback-full-rate: $(HARNESS_BIN)
-	$(call harness_cases,$(HARNESS_BIN),full,writeback_full_rate)
+$(eval $(call harness_full_test,test-top-writeback-full-rate,writeback_full_rate))
 
 TEST_TARGETS += test-top-writeback-full-rate
