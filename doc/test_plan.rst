@@ -23,11 +23,27 @@ Unit tests
    test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
    test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34"
    test-array-slices3, tile array, "the same seeds as test-array with three retiming slices per link"
+   test-array-sweep, tile array, "the full 18 x 8 x 34 array, link slices 0 and 3, seeds 11 and 12, the directed cases and eight random windows per seed at the odd distances 3 to 17 in turn; outside CI because of its two full-size model builds"
    test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
    test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure, one beat per cycle over every window with ``m_axis_tready`` held high"
    test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound"
    test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
    test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service"
+
+Each seed and slice count of test-array-sweep is a target of its own
+(``array-sweep-full_s0-11`` and so on), so ``make -j4 test-array-sweep``
+runs the four side by side. All four runs passed on the design as of this
+revision, each with its 18 cases (ten directed, eight random) and no
+mismatch. On the shared machine the runs took 24 and 15 minutes (slices 0,
+seeds 11 and 12) and 8 minutes each (slices 3, both seeds, at a lower load),
+after model builds of 38 minutes (slices 0) and 31 minutes (slices 3) of two
+cores. The seed-11 run at slices 0 came from ``make test-array-sweep``,
+which was then stopped and the other three run as their own targets, so
+that the slices-3 model could be built while the slices-0 runs went on. The
+whole target has not been run in one piece. Every run prints a note that some
+busy and far visited values after GROW differ from the model's both-ends
+rule, which the specification no longer requires, and that every other field
+matched.
 
 Top-level tests
 ---------------
@@ -69,7 +85,7 @@ seeds and the sequence of steps) and must finish in under a minute.
    test-top-d5-dist, "dist_03.txt, dist_05.txt, overflow.txt", "the harness built at distance 5 with W = 10 (16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d5-limit, build_limit.txt, "on the distance-5 build, distance 7 and W = 12 refused with BAD_CONFIG and the old configuration kept"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
-   test-top-slices3, "the 23 case files of the full-size targets", "every case of the targets above that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
+   test-top-slices3, "the 23 case files of the full-size targets", "every case of the targets in this table that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
    test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"
@@ -86,20 +102,30 @@ Status
 
 Every top-level target above except test-top-slices3 and the three added
 with the target runs passed on the design as of this revision, and each took
-under a minute on the project machine. The
-test-top-slices3 build was run by hand once on the eight distance cases and
-passed. It is kept out of CI because a second build of the model takes about
-eleven minutes of two cores, as does the main one. The harness was also
-checked to fail when the model is fed one wrong stabilizer bit. The three
-targets added with the target runs (test-top-target-d17,
-test-top-overflow-d17 and test-top-overflow-d9x4) passed on the optimised
-build of the same harness, in 117,612, 25,540 and 93,003 cycles. They were
-not timed on the CI build. At the rate quoted for that build, about 1,000
-cycles a second, the distance-17 form takes about two minutes and the other
-two well under. After the harness changes for the target runs, the cases
-overflow.txt, endmark.txt, dist_17.txt, review_stagger.txt and traffic.txt
-were run again on the optimised build and passed. The unit targets are owned by their units and their state is
-not recorded here.
+under a minute on the project machine.
+
+``make test-top-slices3 JOBS=3`` ran all 23 case files on the three-slice
+build and every case passed, with the bound checkers on. The runs took 33
+minutes in all on the shared machine, at a load average between 8 and 25.
+Most cases took under a minute there. The longest were traffic.txt (336 s),
+writeback_full_rate.txt (277 s), reset.txt and overflow.txt (163 s each)
+and corners.txt (144 s). The target stays out of CI because its second
+full-size model build takes about eleven minutes of two cores on an idle
+machine, as does the main one. For this run it took 36 minutes of two and
+then three jobs on the shared machine. CI runs corners.txt on the same build
+(test-top-slices3-corners).
+
+The harness was also checked to fail when the model is fed one wrong
+stabilizer bit. The three targets added with the target runs
+(test-top-target-d17, test-top-overflow-d17 and test-top-overflow-d9x4)
+passed on the optimised build of the same harness, in 117,612, 25,540 and
+93,003 cycles. They were not timed on the CI build. At the rate quoted for
+that build, about 1,000 cycles a second, the distance-17 form takes about
+two minutes and the other two well under. After the harness changes for the
+target runs, the cases overflow.txt, endmark.txt, dist_17.txt,
+review_stagger.txt and traffic.txt were run again on the optimised build and
+passed. The unit targets are owned by their units and their state is not
+recorded here.
 
 Case files
 ~~~~~~~~~~
