@@ -411,18 +411,18 @@ without residual syndrome.
 Results
 ~~~~~~~
 
-The optimised build ran at about 1,500 cycles a second on the distance-17
-run when the machine was lightly loaded, and at 140 to 400 cycles a second
-while other builds shared it. Its generated model was compiled partly at
+The optimised build runs at 800 to 970 cycles a second on the four-stream
+run, with its two threads given priority over other jobs, and at 140 to 400
+cycles a second on a machine crowded with builds. Its generated model was compiled partly at
 ``-O1`` (the harness objects at ``-O2``) to finish the build in time, and the
 checkers were on throughout.
 
 .. csv-table::
    :header: Target, Windows, Latency p50 / p99 / max (cycles), DROP_OVF, Records, State
 
-   target-latency-d17, "117 (234 per basis)", "1,145 / 1,518 / 1,553", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,366 cycles, on the stepped tile with the full-rate output"
+   target-latency-d17, "117 (234 per basis)", "1,145 / 1,518 / 1,553", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,366 cycles, at commit 2618eb6, WORST_CYC equal to the harness's longest decode"
    target-latency-d9x4, "1,241 measured (2,482 per basis)", "495 / 797 / 1,001", 0, "22,292, bit-exact", "stopped unfinished at 11,200 of 80,000 rounds (about 2,800 per stream), 1,610,813 cycles"
-   target-accuracy-rtl, "3,511 (7,022 per basis)", none, 0, "44,916, bit-exact", "passed within 20 minutes per distance: 348 shots at d = 9 and 3,163 at d = 5 of 50,000 each, every residual clean"
+   target-accuracy-rtl, "3,642 (7,284 per basis)", none, 0, "51,808, bit-exact", "passed within 30 minutes per distance (``ACCURACY_MINUTES=30``) at commit 2618eb6: 1,013 shots at d = 9 and 2,629 at d = 5 of 50,000 each, every residual clean"
 
 Both latency runs stayed below the 2,000-cycle target, the four-stream one
 only over the part it reached, and its figures are from its last progress
@@ -433,9 +433,9 @@ At distance 17 the latency splits as follows (p50 / p99 in cycles): 554 /
 753 from the last round to the end of the first X record, 96 / 96 for the X
 records, 418 / 646 until the end of the first Z record, and 96 / 96 for the
 Z records.
-WORST_CYC read 776 (window 107, an X window with two growth steps), inside
-the bracket of that window. The equality check of the decode length below
-has not been run on this target.
+WORST_CYC read 776 (window 107, an X window with two growth steps), equal
+to the longest decode that the harness measured, and inside the port bracket
+of that window.
 
 Decode length
 ~~~~~~~~~~~~~
