@@ -24,7 +24,7 @@
 #define KUF_REG_FRAME_DATA      0x048u
 
 #define KUF_ID_VALUE            0x4b554631u
-#define KUF_VERSION_VALUE       0x00000009u
+#define KUF_VERSION_VALUE       0x00010000u
 
 /* CTRL */
 #define KUF_CTRL_CLR_COUNTERS   (1u << 0)
