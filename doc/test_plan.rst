@@ -421,13 +421,14 @@ checkers were on throughout.
    :header: Target, Windows, Latency p50 / p99 / max (cycles), DROP_OVF, Records, State
 
    target-latency-d17, "117 (234 per basis)", "1,145 / 1,518 / 1,553", 0, "4,000, bit-exact", "passed, 2,000 rounds, 1,152,366 cycles, at commit 2618eb6, WORST_CYC equal to the harness's longest decode"
-   target-latency-d9x4, "1,241 measured (2,482 per basis)", "495 / 797 / 1,001", 0, "22,292, bit-exact", "stopped unfinished at 11,200 of 80,000 rounds (about 2,800 per stream), 1,610,813 cycles"
+   target-latency-d9x4, "8,890 (17,780 per basis)", "478 / 778 / 1,122", 0, "160,000, bit-exact", "passed, 80,000 rounds, 11,504,330 cycles, at commit 16e7ae1, WORST_CYC 771 (window 15,847) inside the port bracket"
    target-accuracy-rtl, "3,642 (7,284 per basis)", none, 0, "51,808, bit-exact", "passed within 30 minutes per distance (``ACCURACY_MINUTES=30``) at commit 2618eb6: 1,013 shots at d = 9 and 2,629 at d = 5 of 50,000 each, every residual clean"
 
-Both latency runs stayed below the 2,000-cycle target, the four-stream one
-only over the part it reached, and its figures are from its last progress
-line. The four-stream and accuracy runs were made on the design before the
-stepped tile and the full-rate output. The accuracy rates (1.4e-3 at d = 5
+Both latency runs stayed below the 2,000-cycle target with no round
+dropped. The four-stream run used the RTL of commit 16e7ae1, before the
+decoder reset, the completion rule for one-level trees and the decode probe,
+so it checked WORST_CYC against the port bracket only. The later RTL changes
+leave the full-size logic equal apart from the reset of the decoders. The accuracy rates (1.4e-3 at d = 5
 and 8.0e-5 at d = 9) come from the model over all 50,000 shots per distance.
 At distance 17 the latency splits as follows (p50 / p99 in cycles): 554 /
 753 from the last round to the end of the first X record, 96 / 96 for the X
