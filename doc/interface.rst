@@ -16,6 +16,7 @@ Ports
 
    clk, in, 1, "the only clock, 575 MHz"
    rst_n, in, 1, "synchronous reset, active low"
+   scan_en, in, 1, "test enable of every clock gate in the tile array, held low in functional operation"
    s_axis_tdata, in, 64, round packet data
    s_axis_tvalid, in, 1, beat valid
    s_axis_tready, out, 1, beat accepted
@@ -49,6 +50,11 @@ Ports
 
 The top level has one parameter, ``LINK_SLICES`` (default 0), the number of
 retiming slices in every tile link. It changes latency only, never a result.
+
+``scan_en`` is the test enable of the clock gates in front of the layer
+stores and the message registers of every tile. When it is high every gate
+passes the clock, as scan shifting needs, and the stores no longer hold their
+contents, so it must be low whenever the block decodes.
 
 Every transfer follows the AXI rules: a valid stays high with its payload
 stable until the matching ready is seen. While ``rst_n`` is low every ready
@@ -97,9 +103,9 @@ A packet with any other length, or with a stream that is not below the
 configured stream count, is dropped whole for framing. A round with no free
 slot in its stream is dropped whole for overflow. ``s_axis_tready`` can be
 low in any cycle, and rounds are dropped rather than held when the buffer is
-full. The only long hold is the format switch, when a packet that would open
-a new epoch waits until the oldest epoch is free (specification, section
-"Configuration").
+full. The only long hold is the format switch, when the packet that would
+open the epoch of a new format waits until the oldest epoch is free (see
+"Configuration epochs" below).
 
 Output records
 --------------
@@ -151,7 +157,7 @@ strobed bytes replaced.
    0x004, VERSION, RO, 0x00010000, "version 1.0 (major in bits 31:16, minor in bits 15:0)"
    0x008, CTRL, W, 0, "bit 0 CLR_COUNTERS clears every counter, reads as 0"
    0x00C, STATUS, "RW1C, RO", 0, sticky flags and state (below)
-   0x010, IRQ_MASK, RW, 0, "bits 2:0, one per sticky STATUS flag"
+   0x010, IRQ_MASK, RW, 0, "bits 3:0, one per sticky STATUS flag"
    0x014, CONFIG, RW, 0x00022211, "the last accepted set (below)"
    0x018, ACTIVE, RO, 0x00022211, "the newest epoch, in the CONFIG layout"
    0x01C, ROUND_PERIOD, RW, 575, "bits 15:0, cycles per round of the stagger's round timer"
@@ -188,8 +194,9 @@ STATUS
 
    0, OVERFLOW, RW1C, a round was dropped for overflow
    1, FRAMING, RW1C, a packet was dropped for framing
-   2, BAD_CONFIG, RW1C, a CONFIG write was refused
-   8, PENDING, RO, a set with a format change waits for the format switch
+   2, BAD_CONFIG, RW1C, a CONFIG write was refused as an invalid set
+   3, EPOCH_FULL, RW1C, a CONFIG write was refused because every epoch entry was in use
+   8, PENDING, RO, "an accepted set waits for its epoch to open (at the next packet, or at the format switch)"
    9, BUSY, RO, "a round is buffered, or a window is being decoded, committed or sent"
 
 CONFIG and ACTIVE
@@ -199,12 +206,12 @@ CONFIG and ACTIVE
    :header: Bits, Field, Reset, Values, Applies
 
    "4:0", DIST, 17, "odd, 3 to 17", format switch
-   "13:8", WIN, 34, "even, 2 to 34", next window that becomes ready
-   "17:16", BASIS, 2, "0 X, 1 Z, 2 both (3 is refused)", next window that becomes ready
-   20, CODECAP, 0, "0 phenomenological, 1 code-capacity", next window that becomes ready
+   "13:8", WIN, 34, "even, 2 to 34", next packet
+   "17:16", BASIS, 2, "0 X, 1 Z, 2 both (3 is refused)", next packet
+   20, CODECAP, 0, "0 phenomenological, 1 code-capacity", next packet
    21, ERASURE, 0, "0 off, 1 erasure flags in every packet", format switch
    "25:24", STREAMS, 0, "stream count minus one", format switch
-   28, LOGICAL, 0, "0 full-mask records, 1 logical records", next window that becomes ready
+   28, LOGICAL, 0, "0 full-mask records, 1 logical records", next packet
 
 Other bits are ignored on write and read as 0. A write is refused with
 BAD_CONFIG when DIST is even or outside 3..17, WIN is odd or outside 2..34,
@@ -222,25 +229,84 @@ stream (16 at distance 5 and W = 10, see "Build sizes" in the unit interfaces
 document), so it drops rounds for overflow sooner. No register shows the
 build size, so software must know the build it runs on.
 
-A valid set whose DIST, ERASURE or STREAMS differs from ACTIVE becomes the
-pending set (STATUS.PENDING) and waits whole, every field included, for the
-format switch. That happens at the first packet after every stream's last
-round was final and opens a new epoch, which ACTIVE then shows. A valid set
-with the same format fields as ACTIVE updates the newest epoch at once,
-cancels any pending set, and each stream uses it from its next window that
-becomes ready. CONFIG always reads back the last accepted set. Every window
-is decoded with the epoch of its first round, so a run never changes settings
-midway.
+Configuration epochs
+~~~~~~~~~~~~~~~~~~~~
 
-A window becomes ready only after the window before it in the same stream
-has committed, and that moment depends on decode time and on output
-backpressure, which the ports do not show. So when such a set is written
-while the stream still has buffered rounds or a window in flight, the block
-is free to apply it from any of the stream's windows that are not yet ready,
-and the same freedom holds for an end mark that arrives then (it can end the
-next window early). Software that needs a change at a known round writes it
-once the stream is drained, that is, once every record of its earlier rounds
-has left, or starts a new run.
+The block keeps up to four whole sets, the epochs, and every round carries
+the epoch that is current when its first beat is accepted. Every window is
+decoded under the epoch of its first round, and an epoch never changes once
+it is open. So which window first uses a new setting follows from the order
+of CONFIG writes and packets at the ports, never from decode time or output
+backpressure. ACTIVE shows the newest epoch and CONFIG the last accepted set.
+
+A valid set that differs from ACTIVE becomes the pending set (STATUS.PENDING)
+and replaces any set that was pending before. A valid set equal to ACTIVE
+cancels the pending set and opens nothing.
+
+* A pending set that changes no format field (DIST, ERASURE, STREAMS) opens
+  a new epoch at the next packet whose first beat is accepted, on any stream,
+  and that packet is the first round to carry it.
+* A pending set that changes a format field waits whole, its other fields
+  included, for the format switch. That is the first packet after every
+  stream's last round was final (a stream's last round is its last packet
+  that was accepted, dropped for overflow, or dropped for framing with the
+  final mark, and a stream that has sent nothing since reset counts as
+  final). The packet is framed with the new format and opens the new epoch.
+  If the oldest epoch is still in use then, the packet is held
+  (``s_axis_tready`` low) until it is free. This is the only case in which
+  a packet waits on the epoch table.
+
+An epoch is in use while a round that carries it has been accepted and has
+neither been dropped nor had its last record sent, that is the last beat of
+its record for the last basis of its window (the Z record with basis "both").
+A set without a format change that needs a new epoch while all four are in
+use is refused: STATUS EPOCH_FULL is set, and CONFIG, ACTIVE and the pending
+set stay as they were. A set with a format change is never refused for this,
+because the format switch may hold its packet.
+Ingest never waits for a free epoch in the middle of a run, because the
+oldest epoch can only free up once rounds arrive that ingest would be holding
+back. At distance 17 with W = 34, for example, a stream that gets a new
+window size after each of its first four packets opens epochs 1, 2 and 3,
+and the fourth write is refused, because epoch 0 is carried by rounds of a
+window that cannot be decoded before round 33 arrives.
+
+Timing at the ports is exact. A CONFIG write takes effect in cycle ``T``, the
+cycle after the later of its AW and W handshakes, or the cycle after the
+previous write's B handshake if that comes later.
+
+* A packet whose first beat is accepted in a cycle up to and including ``T``
+  does not see the write. One accepted in cycle ``T + 1`` or later opens it
+  (if nothing replaced it), so a write that lands between a packet's first
+  beat and its TLAST beat applies from the next packet.
+* A round's last record counts as sent for the write when its last beat was
+  transferred in cycle ``T - 3`` or earlier.
+* A packet that opens a pending set in cycle ``T`` itself opens it as it was
+  before the write, and the write is then checked against the new epoch.
+
+As an example, streams 0 and 1 run at distance 9 with W = 18, basis both and
+no stagger (epoch 0). Stream 1 has sent its final round and drains, and
+stream 0 is in the middle of a run whose windows start at rounds 0, 9, 18,
+27 and 36. After stream 0's round 40, software writes W = 10, and stream 0's
+round 41 is the next packet, so it opens epoch 1 (W = 10, basis both). After
+round 44 software writes basis X (the word W = 10, basis X), and round 45
+opens epoch 2. The window of rounds 36 to 53 starts with a round of epoch 0,
+so it is decoded as W = 18 in both bases and commits rounds 36 to 44, the
+rounds of epoch 1 among them. The next window starts at round 45 and is
+decoded under epoch 2, as W = 10 in the X basis. No window starts with a
+round of epoch 1, so its settings never apply. Stream 1's last windows are
+decoded under epoch 0 whenever they run, because their first rounds carry
+epoch 0. Had software written both values before round 41, the second write
+would have replaced the first, and round 41 would have opened the set of
+W = 10 and basis X.
+
+One outcome still depends on timing. A dropped final packet marks the newest
+buffered round of its stream as the end of the run (specification, section
+"Input"). If a window of that stream is formed before the mark arrives, the
+window is decoded as formed and the mark ends the next one, and when windows
+are formed depends on decode time. Software that needs a known end of run
+sends the final mark on a packet that is accepted. Whether a set is refused
+for EPOCH_FULL also depends on when the rounds of the oldest epoch have been
+sent, which software sees at ``m_axis`` and in STATUS.
 
 FRAME_SEL and FRAME_DATA
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,14 +341,17 @@ Meeting requests
 
    "W1C write to STATUS and a new event of that flag", "the flag stays set (the event wins)"
    "CLR_COUNTERS and a counted event", "the counter reads 0 afterwards (the clear wins, the event is not counted)"
-   "CONFIG write while a set is pending", "checked as any write: a format change replaces the pending set, a set without one cancels it, a refused set keeps it"
-   "CONFIG write in the cycle of the format switch", "the switch takes the pending set as it was, then the write is checked against the new epoch"
+   "CONFIG write while a set is pending", "checked as any write: a valid set that differs from ACTIVE replaces the pending set, a set equal to ACTIVE cancels it, a refused set keeps it"
+   "CONFIG write taking effect in the cycle a first beat is accepted", "the packet does not see the write; it opens the set that was pending before, if any, and the write is checked against the epoch it opens"
+   "CONFIG write between a packet's first beat and its TLAST beat", "the packet keeps the epoch of its first beat, and the write applies from the next packet"
+   "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
+   "CONFIG write and the last record of a round of the oldest epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
    "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"
    "FRAME_DATA or OBSERVABLES read while a record is committed", "the order is free; the read returns the state before or after that record, never part of one"
    "FRAME_SEL write and FRAME_DATA read in the same cycle", "the order is free"
    "ROUND_PERIOD write during a round", "the order is free; the new period holds from the next round at the latest"
-   "dropped final packet and a window of that stream that is already ready", "the ready window is decoded as it was formed and the end mark applies to the next one"
+   "dropped final packet and a window of that stream that is already formed", "the formed window is decoded as it was formed and the end mark applies to the next one (this depends on decode time)"
    "windows of several streams ready in the same cycle", "served round robin, starting after the stream served last"
-   "packet that opens a new epoch while the oldest epoch is still carried by buffered rounds", "the packet is held (``s_axis_tready`` low) until that epoch is free"
+   "format switch while the oldest epoch is still in use", "the switching packet is held (``s_axis_tready`` low) until that epoch is free"
    "output held (``m_axis_tready`` low) while rounds keep arriving", "decoding stops at the commit unit, the buffer fills, and later rounds are dropped for overflow; no record is lost"
    "reset while a packet, record or register access is in flight", "the transfer is abandoned; a new packet must start with its first beat after reset"

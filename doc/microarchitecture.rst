@@ -488,12 +488,13 @@ engine's accesses to the array during PEEL.
    buffer read, "br_valid, br_addr, br_ready, br_rdata_valid, br_rdata", loader reads (data one cycle after acceptance)
    write-back done (from buffer), "wb_done, wb_done_stream, wb_done_basis", the write-back of a window is complete
    epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical", combinational read of the epoch table
-   epoch use (to csr), epoch_in_use[EPOCHS], epochs referenced by buffered rounds
+   epoch use (to csr), epoch_in_use[EPOCHS], "epochs carried by rounds that have had their notice and whose last record has not been sent, registered once after the sent pointers so that the register block sees a record sent in cycle ``t`` from cycle ``t + 3``"
+   sent (from output), "sent_valid, sent_stream, sent_seq", "pulse in the cycle after the last beat of a round's last record left ``m_axis``"
    round timer, round_period (from csr), cycles per round for the stagger time base
    stagger (to csr), "stagger_k[4*LAYER_W]", k of each stream's current run
    peel control, "peel_start, peel_done", start the engine once the array has grown; done when its last edge is handed to commit
    peel access, "peel_acc_valid, peel_acc_op, peel_acc_layer, peel_acc_tile", passed to the array in PEEL
-   descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical", one per decoded window at peel start
+   descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical", "one per decoded window at peel start; ``desc_last_basis`` marks the last basis of the window (Z with basis both), whose records complete its committed rounds"
    statistics (to csr), "stat_window, stat_decode_cycles, stat_grow_step", window done pulse with its load-to-last-correction cycles; pulse per GROW phase
    newest window (from csr), "newest_window[LAYER_W]", window size of the newest epoch, the modulus of the stagger's phase counter
 
@@ -633,11 +634,16 @@ Ingest
 
 ``kuf_ingest`` takes the ``s_axis_`` port, the current framing format from
 the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_streams``,
-``fmt_epoch``), the pending set (``pend_valid``, ``pend_distance``,
-``pend_erasure``, ``pend_streams``) and ``epoch_free``. It pulses
-``fmt_switch`` at the first packet after every stream's last round was final
-when a set is pending and the next epoch is free, and frames that packet
-with the pending format. It drives the buffer write port, the round notices,
+``fmt_epoch``), the pending set (``pend_valid``, ``pend_format``,
+``pend_distance``, ``pend_erasure``, ``pend_streams``) and ``epoch_free``.
+It pulses ``epoch_open`` in the cycle a first beat is accepted while a set is
+pending: for a set without a format change at any first beat, and for a set
+with one at the first packet after every stream's last round was final, once
+the next epoch is free, framing that packet with the pending format. The
+packet carries the new epoch. ``ingest_epoch_use[EPOCHS]`` shows the epochs
+carried by rounds inside ingest, from the cycle after their first beat was
+accepted up to and including the cycle of their round notice, or until they
+are dropped. It drives the buffer write port, the round notices,
 the end marks, ``drop_overflow`` and ``drop_framing`` pulses, and takes the
 release pulses. ``rel_count`` is ``LAYER_W`` wide. ``kuf_ingest_path`` joins
 ``kuf_ingest`` and ``kuf_syndrome_buffer`` through the row write port and is
@@ -661,7 +667,7 @@ stream sees its notices, marks and references in packet order.
    "``drop_overflow``, ``drop_framing``", "the cycle after the TLAST beat"
    round notice, "the cycle after its last row was accepted by the buffer"
    end mark, "in order with the notices, at the earliest three cycles after the TLAST beat"
-   ``fmt_switch``, "combinational, in the cycle the first beat of the switching packet is taken"
+   ``epoch_open``, "combinational, in the cycle the first beat of the opening packet is taken"
    release, "counted from the next cycle, so a round judged in the cycle of a release still sees the older count"
 
 The stream is taken from ``TID`` of the first beat, and later beats of the
@@ -678,8 +684,8 @@ below the configured count. A non-final packet dropped for framing leaves it
 alone. ``s_axis_tready`` is low in reset, while the holding stage is full and
 the writer cannot take it, and at the first beat of a packet that would
 switch the format while the next epoch is still in use or ingest still holds
-a round. The last condition makes sure every round of the reused epoch has
-reached the window manager before its entry is overwritten.
+a round. A set without a format change never holds a packet, because the
+register block accepts it only while the next epoch is free.
 
 With beats offered in every cycle, ``test-ingest`` measures 3.04 cycles per
 3-beat round at distance 3, 4.04 per 4-beat round at distance 9 and 11.11 per
@@ -816,7 +822,7 @@ the kept spatial edges on the support counted while the edges arrive.
    "edge_valid, edge_ready, edge_end", 1, edge handshake; an end beat closes the window and carries no edge
    "edge_layer, edge_tile, edge_port", "LAYER_W, TILE_W, 3", vertex and port of the edge
    "wb_valid, wb_ready, wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle[TILES]", "1, 1, STREAM_W, 6, BASIS_W, 1, 1, 144", one write-back request per window; slot of round first + commit layers
-   "rec_valid, rec_ready, rec_stream, rec_basis, rec_seq, rec_logical, rec_distance, rec_mask[DATA_BITS], rec_flip, rec_obs", , one record per committed round and basis; mask in physical order r * d + c
+   "rec_valid, rec_ready, rec_stream, rec_basis, rec_last_basis, rec_seq, rec_logical, rec_distance, rec_mask[DATA_BITS], rec_flip, rec_obs", , "one record per committed round and basis; mask in physical order r * d + c; ``rec_last_basis`` is the window's ``desc_last_basis``"
    "frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data", "STREAM_W, 1, 4, 32", frame read (Pauli 0 X frame, 1 Z frame), data one cycle later, zero past the frame
    observables[2*STREAMS], 8, per stream: bit 0 X-basis observable, bit 1 Z-basis observable
    busy, 1, "a descriptor is queued, a window is in progress, or a record or write-back request waits"
@@ -833,7 +839,10 @@ side stops only while the skid register is full. That keeps
 ``m_axis_tready`` out of the record handshake and out of the commit unit's
 RAM read. TID is the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit
 1 the record kind (0 mask, 1 logical). ``m_axis_tvalid`` is low while reset
-is asserted.
+is asserted. When the last beat of a record with ``rec_last_basis`` leaves
+``m_axis``, the output pulses ``sent_valid`` with ``sent_stream`` and
+``sent_seq`` in the next cycle, which tells the window manager that the
+round's epoch is no longer carried by it.
 
 .. csv-table::
    :header: Record, Beat, Bits, Content
@@ -869,9 +878,10 @@ decode length with each window pulse.
    :header: Port group, Signals, Meaning
 
    format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
-   pending set (to ingest), "pend_valid, pend_distance, pend_erasure, pend_streams, epoch_free", the set waiting for the switch; ``epoch_free`` is ``!epoch_in_use[fmt_epoch + 1]``
-   switch (from ingest), fmt_switch, "pulse, opens the next epoch with the pending set"
-   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_in_use", combinational read of one entry
+   pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is ``!epoch_in_use[fmt_epoch + 1]``"
+   open (from ingest), epoch_open, "pulse, opens the next epoch with the pending set"
+   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical", combinational read of one entry
+   epoch use (from top), "epoch_in_use[EPOCHS]", "``ingest_epoch_use`` OR the window manager's ``epoch_in_use``"
    newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
    round timer, "round_period[AXIL_DATA_W]", "ROUND_PERIOD, with 0 given as 1"
    stagger, "stagger_k[4*LAYER_W]", shown in STAGGER
@@ -894,8 +904,13 @@ accepted in the cycle a write takes effect returns the old value.
 ``frame_rd_data`` of that cycle, which answers the selection of the cycle
 before. Every ready and valid output and ``irq`` are gated low by ``rst_n``.
 
-Within one cycle we apply the events in this order: the format switch, then a
-CONFIG write (checked against the epoch the switch opens), then STATUS
+A valid CONFIG write equal to the newest epoch clears the pending set. Any
+other valid write becomes the pending set, unless it has no format change
+and ``epoch_in_use`` shows the entry after the newest in use, in which case
+it is refused with EPOCH_FULL and changes nothing.
+
+Within one cycle we apply the events in this order: an epoch opening, then a
+CONFIG write (checked against the epoch the opening makes newest), then STATUS
 write-one-to-clear followed by the new flag events, and a counter clear
 overrides the events of its cycle. A window pulse whose decode length is
 above WORST_CYC stores it and the new WINDOWS count in WORST_WIN, and a tie
@@ -951,4 +966,9 @@ the top:
   the array's ``cfg_layers`` and ``cfg_commit_layers``, which the window
   manager holds from LOAD to the end of PEEL.
 * ``busy`` for the register block is high while any epoch is in use (a round
-  is buffered), the commit unit is busy, or ``m_axis_tvalid`` is high.
+  is in ingest, buffered or not yet sent), the commit unit is busy, or
+  ``m_axis_tvalid`` is high.
+* The register block's ``epoch_in_use`` is ingest's ``ingest_epoch_use`` OR
+  the window manager's ``epoch_in_use``.
+* ``scan_en`` goes straight to the tile array and from there to the test
+  enable of every tile's clock gates.

@@ -360,16 +360,13 @@ window and keeps its own due slot.
 A window's extent and finality are fixed when it becomes ready, and a later
 end mark (see Input) never changes a ready window. Its mode (window size,
 basis, noise model, output format, distance, erasure) is the epoch of its
-first round, read when it becomes ready.
+first round (see Configuration). An epoch never changes while a round carries
+it, so the mode does not depend on when the window becomes ready.
 
-Because a window becomes ready only when the one before it has committed,
-the window that an in-place configuration change or an end mark first
-reaches depends on decode time and output backpressure whenever it arrives
-while the stream has a window in flight. The interface leaves that choice
-free, and the reference model takes the earliest reading (it builds every
-window as soon as its last round is buffered), so a test that sends such a
-change or end mark while a window is in flight can disagree with the block
-without either being wrong.
+A window becomes ready only when the one before it has committed, which
+depends on decode time and output backpressure. The only input whose effect
+follows that moment is the end mark of a dropped final packet: it ends the
+next window that is formed after it arrives.
 
 As an example with ``W = 6``, ``k = 0`` and a run of rounds 0 to 10 with
 round 10 final, the windows are rounds 0-5 (commit 0-2), 3-8 (commit 3-5),
@@ -387,10 +384,9 @@ is not below ``W/2`` is taken as 0. When the first round of a run of stream
 
 ``k = (g - floor(s * W / 8)) mod (W/2)``
 
-with ``W`` of that round's epoch. ``k`` is shown in the STAGGER register
-until the next run of that stream starts. When the first window is decoded
-with a smaller window size (an in-place change, see Configuration), it uses
-``min(k, W/2 - 1)``. At distance 9 with ``W = 18`` four streams that start
+with ``W`` of that round's epoch, which is also the epoch of the run's first
+window. ``k`` is shown in the STAGGER register until the next run of that
+stream starts. At distance 9 with ``W = 18`` four streams that start
 together get due slots 2, 2, 2 and 3 rounds apart, and streams that start at
 different times keep the slots of the shared count.
 
@@ -451,22 +447,41 @@ the distance is even or outside 3..17, the window is odd or outside 2..34,
 the basis field is 3, or more than one stream is configured above distance
 9. A refused set changes nothing, and a pending set stays pending.
 
-A valid set that changes a format field (distance, erasure, streams) against
-the newest epoch becomes the pending set and replaces any earlier one. It
-waits whole, including its window size, basis, noise model and output
-format. It takes effect at ingest, at the first packet after every stream's
-last round was final, as a new epoch that holds the whole set, and that
-packet is framed with the new format. Here a stream's last round is its last
-packet that was accepted, dropped for overflow, or dropped for framing with
-the final mark, and a stream that has sent no such packet since reset counts
-as final. The table holds four epochs. When the next epoch is
-still carried by buffered rounds, ingest holds the packet until it is free.
+Every valid set is compared with the newest epoch. A set equal to it
+cancels the pending set and opens nothing. Any other valid set becomes the
+pending set and replaces an earlier one. The table holds four epochs, and a
+round carries the epoch that is current when its first beat is accepted.
 
-A valid set that changes no format field updates the newest epoch in place
-and cancels any pending set, so each stream picks it up at its next window
-that becomes ready. Every window is decoded with the epoch of its first
-round, so a run that is under way when a format change is written finishes
-wholly under its old settings.
+A pending set that changes no format field opens a new epoch at the next
+packet whose first beat is accepted, on any stream. A write that takes
+effect in the cycle that first beat is accepted is not seen by that packet
+and waits for the next one.
+
+A pending set that changes a format field (distance, erasure, streams)
+waits whole, including its window size, basis, noise model and output
+format. It opens a new epoch at ingest at the first packet after every
+stream's last round was final, and that packet is framed with the new
+format. Here a stream's last round is its last packet that was accepted,
+dropped for overflow, or dropped for framing with the final mark, and a
+stream that has sent no such packet since reset counts as final. When the
+oldest epoch is still in use, ingest holds that packet until it is free.
+
+An epoch is in use from the first beat of a round that carries it until the
+round is dropped or its last record (the record of the last basis of its
+window) has left the output. A set that changes no format field and needs a
+new epoch while every epoch is in use is refused with EPOCH_FULL and changes
+nothing. Ingest never holds a packet of a run that is under way for an
+epoch, because the oldest epoch can be freed only by rounds that would then
+wait behind it. A format change is never refused for this, because its
+switch comes after every run has ended, when the epochs in use are freed by
+rounds already buffered.
+
+Every window is decoded with the epoch of its first round. A run that is
+under way when a format change is written therefore finishes wholly under
+its old settings, and an in-place change reaches the first window that
+starts with a round accepted after the change opened. The interface document
+gives the exact cycles at which a write meets a packet or a record, and a
+worked example.
 
 Errors
 ------
@@ -478,6 +493,7 @@ Errors
    wrong packet length, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
    stream not below the configured count, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
    invalid configuration, "set refused, nothing changes", BAD_CONFIG, none
+   every epoch in use, "set refused, nothing changes", EPOCH_FULL, none
 
 A dropped packet with the final mark also clears the reference and ends the
 run as described under Input. Sticky flags are cleared by writing one and

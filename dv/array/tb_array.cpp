@@ -115,7 +115,9 @@ struct Case {
 class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed)
-      : top_(new Vkuf_tile_array{context}), rng_(seed) {}
+      : top_(new Vkuf_tile_array{context}), rng_(seed) {
+    top_->scan_en = 0;
+  }
 
   void reset() {
     idle();

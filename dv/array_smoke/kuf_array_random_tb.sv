@@ -55,6 +55,7 @@ module kuf_array_random_tb;
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .scan_en               (1'b0),
       .cfg_distance          (cfg_distance),
       .cfg_layers            (cfg_layers),
       .cfg_commit_layers     (cfg_commit_layers),

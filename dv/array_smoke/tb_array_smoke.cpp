@@ -94,7 +94,9 @@ struct Config {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* context) : top(new Vkuf_tile_array{context}) {}
+  explicit Bench(VerilatedContext* context) : top(new Vkuf_tile_array{context}) {
+    top->scan_en = 0;
+  }
 
   std::unique_ptr<Vkuf_tile_array> top;
   uint64_t cycle = 0;

@@ -215,6 +215,7 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
   top_ = std::make_unique<Vkuf_top>(context_.get(), "top");
   top_->clk = 0;
   top_->rst_n = 0;
+  top_->scan_en = 0;
   top_->s_axis_tvalid = 0;
   top_->m_axis_tready = 0;
   top_->s_axil_awvalid = 0;

@@ -12,6 +12,7 @@ module kuf_xstart_tb;
 
   reg                              clk;
   reg                              rst_n;
+  wire                             scan_en = 1'b0;
 
   reg  [          `KUF_AXIS_W-1:0] s_axis_tdata;
   reg                              s_axis_tvalid;

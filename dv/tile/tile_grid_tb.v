@@ -120,6 +120,7 @@ module tile_grid_tb #(
         ) u_tile (
             .clk               (clk),
             .rst_n             (rst_n),
+            .scan_en           (1'b0),
             .id_base           (ID_BASE),
             .row_code          (row <= distance),
             .row_north         (row >= 1 && row <= distance),

@@ -14,6 +14,7 @@ module kuf_tile #(
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
+    input  wire                             scan_en,
     input  wire [          `KUF_TILE_W-1:0] id_base,
     input  wire                             row_code,
     input  wire                             row_north,
@@ -149,7 +150,7 @@ module kuf_tile #(
       kuf_clock_gate u_gate (
           .clk        (clk),
           .enable     (layer_write[layer]),
-          .test_enable(1'b0),
+          .test_enable(scan_en),
           .gclk       (layer_clk)
       );
 
@@ -374,7 +375,7 @@ module kuf_tile #(
   kuf_clock_gate u_message_gate (
       .clk        (clk),
       .enable     (r1_valid_reg && (r1_source_reg == SOURCE_SCAN)),
-      .test_enable(1'b0),
+      .test_enable(scan_en),
       .gclk       (message_clk)
   );
 

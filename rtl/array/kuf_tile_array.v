@@ -17,6 +17,7 @@ module kuf_tile_array #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
+    input  wire                            scan_en,
     input  wire [         `KUF_DIST_W-1:0] cfg_distance,
     input  wire [        `KUF_LAYER_W-1:0] cfg_layers,
     input  wire [        `KUF_LAYER_W-1:0] cfg_commit_layers,
@@ -273,6 +274,7 @@ module kuf_tile_array #(
         ) u_tile (
             .clk               (clk),
             .rst_n             (rst_n),
+            .scan_en           (scan_en),
             .id_base           (ID_BASE),
             .row_code          (row_code[row]),
             .row_north         (row_north[row]),

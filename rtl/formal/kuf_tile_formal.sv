@@ -116,6 +116,7 @@ module kuf_tile_formal #(
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .scan_en           (1'b0),
       .id_base           (id_base),
       .row_code          (row_code[position_row]),
       .row_north         (row_north[position_row]),

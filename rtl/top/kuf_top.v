@@ -9,6 +9,7 @@ module kuf_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire scan_en,
 
     input  wire [    `KUF_AXIS_W-1:0] s_axis_tdata,
     input  wire                       s_axis_tvalid,
@@ -404,6 +405,7 @@ module kuf_top #(
   ) u_array (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .scan_en               (scan_en),
       .cfg_distance          (cfg_distance),
       .cfg_layers            (cfg_layers),
       .cfg_commit_layers     (cfg_commit_layers),
