@@ -10,6 +10,7 @@ module kuf_commit_tb (
     output logic                     desc_ready,
     input  logic [`KUF_STREAM_W-1:0] desc_stream,
     input  logic [ `KUF_BASIS_W-1:0] desc_basis,
+    input  logic                     desc_last_basis,
     input  logic [   `KUF_SEQ_W-1:0] desc_first_seq,
     input  logic [ `KUF_LAYER_W-1:0] desc_layers,
     input  logic [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -46,13 +47,18 @@ module kuf_commit_tb (
     input  logic                        m_axis_tready,
     output logic                        m_axis_tlast,
     output logic [   `KUF_STREAM_W-1:0] m_axis_tid,
-    output logic [`KUF_OUT_TUSER_W-1:0] m_axis_tuser
+    output logic [`KUF_OUT_TUSER_W-1:0] m_axis_tuser,
+
+    output logic                     sent_valid,
+    output logic [`KUF_STREAM_W-1:0] sent_stream,
+    output logic [   `KUF_SEQ_W-1:0] sent_seq
 );
 
   logic                      rec_valid;
   logic                      rec_ready;
   logic [ `KUF_STREAM_W-1:0] rec_stream;
   logic                      rec_basis;
+  logic                      rec_last_basis;
   logic [    `KUF_SEQ_W-1:0] rec_seq;
   logic                      rec_logical;
   logic [   `KUF_DIST_W-1:0] rec_distance;
@@ -67,6 +73,7 @@ module kuf_commit_tb (
       .desc_ready        (desc_ready),
       .desc_stream       (desc_stream),
       .desc_basis        (desc_basis),
+      .desc_last_basis   (desc_last_basis),
       .desc_first_seq    (desc_first_seq),
       .desc_layers       (desc_layers),
       .desc_commit_layers(desc_commit_layers),
@@ -92,6 +99,7 @@ module kuf_commit_tb (
       .rec_ready         (rec_ready),
       .rec_stream        (rec_stream),
       .rec_basis         (rec_basis),
+      .rec_last_basis    (rec_last_basis),
       .rec_seq           (rec_seq),
       .rec_logical       (rec_logical),
       .rec_distance      (rec_distance),
@@ -107,24 +115,28 @@ module kuf_commit_tb (
   );
 
   kuf_output u_output (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec_valid    (rec_valid),
-      .rec_ready    (rec_ready),
-      .rec_stream   (rec_stream),
-      .rec_basis    (rec_basis),
-      .rec_seq      (rec_seq),
-      .rec_logical  (rec_logical),
-      .rec_distance (rec_distance),
-      .rec_mask     (rec_mask),
-      .rec_flip     (rec_flip),
-      .rec_obs      (rec_obs),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_valid     (rec_valid),
+      .rec_ready     (rec_ready),
+      .rec_stream    (rec_stream),
+      .rec_basis     (rec_basis),
+      .rec_last_basis(rec_last_basis),
+      .rec_seq       (rec_seq),
+      .rec_logical   (rec_logical),
+      .rec_distance  (rec_distance),
+      .rec_mask      (rec_mask),
+      .rec_flip      (rec_flip),
+      .rec_obs       (rec_obs),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser),
+      .sent_valid    (sent_valid),
+      .sent_stream   (sent_stream),
+      .sent_seq      (sent_seq)
   );
 
 endmodule

@@ -21,6 +21,7 @@ module kuf_commit #(
     output wire                     desc_ready,
     input  wire [`KUF_STREAM_W-1:0] desc_stream,
     input  wire [ `KUF_BASIS_W-1:0] desc_basis,
+    input  wire                     desc_last_basis,
     input  wire [   `KUF_SEQ_W-1:0] desc_first_seq,
     input  wire [ `KUF_LAYER_W-1:0] desc_layers,
     input  wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -49,6 +50,7 @@ module kuf_commit #(
     input  wire                                         rec_ready,
     output wire [                    `KUF_STREAM_W-1:0] rec_stream,
     output wire                                         rec_basis,
+    output wire                                         rec_last_basis,
     output wire [                       `KUF_SEQ_W-1:0] rec_seq,
     output wire                                         rec_logical,
     output wire [                      `KUF_DIST_W-1:0] rec_distance,
@@ -89,7 +91,7 @@ module kuf_commit #(
   localparam READ_PAD = READ_W * (1 << WORD_SEL_W);
   localparam RAM_ADDR_W = $clog2(LAYERS);
   localparam BASIS_W = `KUF_BASIS_W;
-  localparam DESC_W = STREAM_W + BASIS_W + SEQ_W + 2 * LAYER_W + 3 + DIST_W;
+  localparam DESC_W = STREAM_W + BASIS_W + SEQ_W + 2 * LAYER_W + 4 + DIST_W;
 
   // Row and slot of every tile code, for slot counts that are not a power of two
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,6 +143,7 @@ module kuf_commit #(
   assign desc_in = {
     desc_stream,
     desc_basis,
+    desc_last_basis,
     desc_first_seq,
     desc_layers,
     desc_commit_layers,
@@ -176,6 +179,7 @@ module kuf_commit #(
   // Head fields
   wire [STREAM_W-1:0] head_stream;
   wire [ BASIS_W-1:0] head_basis;
+  wire                head_last_basis;
   wire [   SEQ_W-1:0] head_first_seq;
   wire [ LAYER_W-1:0] head_layers;
   wire [ LAYER_W-1:0] head_commit_layers;
@@ -187,6 +191,7 @@ module kuf_commit #(
   assign {
     head_stream,
     head_basis,
+    head_last_basis,
     head_first_seq,
     head_layers,
     head_commit_layers,
@@ -200,6 +205,7 @@ module kuf_commit #(
   reg  [ STATE_W-1:0] state_reg;
   reg  [STREAM_W-1:0] win_stream_reg;
   reg  [ BASIS_W-1:0] win_basis_reg;
+  reg                 win_last_basis_reg;
   wire                win_z;
   reg  [   SEQ_W-1:0] win_first_seq_reg;
   reg  [ LAYER_W-1:0] win_layers_reg;
@@ -406,6 +412,7 @@ module kuf_commit #(
     if (window_start) begin
       win_stream_reg <= head_stream;
       win_basis_reg <= head_basis;
+      win_last_basis_reg <= head_last_basis;
       win_first_seq_reg <= head_first_seq;
       win_layers_reg <= head_layers;
       win_commit_layers_reg <= head_commit_layers;
@@ -698,6 +705,7 @@ module kuf_commit #(
   assign rec_valid = rec_valid_reg;
   assign rec_stream = win_stream_reg;
   assign rec_basis = win_z;
+  assign rec_last_basis = win_last_basis_reg;
   assign rec_seq = rec_seq_reg;
   assign rec_logical = win_logical_reg;
   assign rec_distance = win_distance_reg;

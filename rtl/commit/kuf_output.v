@@ -19,6 +19,7 @@ module kuf_output #(
     output wire                                         rec_ready,
     input  wire [                    `KUF_STREAM_W-1:0] rec_stream,
     input  wire                                         rec_basis,
+    input  wire                                         rec_last_basis,
     input  wire [                       `KUF_SEQ_W-1:0] rec_seq,
     input  wire                                         rec_logical,
     input  wire [                      `KUF_DIST_W-1:0] rec_distance,
@@ -31,7 +32,11 @@ module kuf_output #(
     input  wire                        m_axis_tready,
     output wire                        m_axis_tlast,
     output wire [   `KUF_STREAM_W-1:0] m_axis_tid,
-    output wire [`KUF_OUT_TUSER_W-1:0] m_axis_tuser
+    output wire [`KUF_OUT_TUSER_W-1:0] m_axis_tuser,
+
+    output wire                     sent_valid,
+    output wire [`KUF_STREAM_W-1:0] sent_stream,
+    output wire [   `KUF_SEQ_W-1:0] sent_seq
 );
 
   localparam AXIS_W = `KUF_AXIS_W;
@@ -41,7 +46,7 @@ module kuf_output #(
   localparam DIST_W = `KUF_DIST_W;
   localparam SEQ_W = `KUF_SEQ_W;
 
-  localparam BEAT_FIELDS_W = AXIS_W + 1 + `KUF_STREAM_W + `KUF_OUT_TUSER_W;
+  localparam BEAT_FIELDS_W = AXIS_W + 2 + `KUF_STREAM_W + `KUF_OUT_TUSER_W;
 
   // Output and skid registers
   reg                         tvalid_reg;
@@ -62,6 +67,14 @@ module kuf_output #(
   wire [`KUF_OUT_TUSER_W-1:0] beat_user;
   wire [        2*DIST_W-1:0] distance_square;
   wire                        out_last;
+  wire                        out_last_basis;
+
+  // Sent rounds
+  reg                         in_packet_reg;
+  reg                         sent_valid_reg;
+  reg  [           SEQ_W-1:0] packet_seq_reg;
+  reg  [   `KUF_STREAM_W-1:0] packet_stream_reg;
+  wire                        port_take;
 
   // Mask beats are ceil(d * d / 64)
   assign distance_square = rec_distance * rec_distance;
@@ -94,7 +107,7 @@ module kuf_output #(
 
   assign beat_user[`KUF_OUT_U_BASIS] = rec_basis;
   assign beat_user[`KUF_OUT_U_KIND] = rec_logical ? `KUF_REC_LOGICAL : `KUF_REC_MASK;
-  assign beat_fields = {beat_data, last_beat, rec_stream, beat_user};
+  assign beat_fields = {beat_data, last_beat, rec_last_basis, rec_stream, beat_user};
 
   // Beat counter
   always @(posedge clk) begin
@@ -136,6 +149,33 @@ module kuf_output #(
   // through reset
   assign m_axis_tvalid = rst_n && tvalid_reg;
   assign m_axis_tlast = tvalid_reg && out_last;
-  assign {m_axis_tdata, out_last, m_axis_tid, m_axis_tuser} = out_beat_reg;
+  assign {m_axis_tdata, out_last, out_last_basis, m_axis_tid, m_axis_tuser} = out_beat_reg;
+
+  // Sent rounds: the round is taken from the header beat and reported the
+  // cycle after the last beat of a last-basis record leaves the port.
+  assign port_take = tvalid_reg && m_axis_tready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet_reg  <= 1'b0;
+      sent_valid_reg <= 1'b0;
+    end else begin
+      if (port_take) begin
+        in_packet_reg <= !out_last;
+      end
+      sent_valid_reg <= port_take && out_last && out_last_basis;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_take && !in_packet_reg) begin
+      packet_seq_reg <= m_axis_tdata[SEQ_W-1:0];
+      packet_stream_reg <= m_axis_tid;
+    end
+  end
+
+  assign sent_valid  = sent_valid_reg;
+  assign sent_stream = packet_stream_reg;
+  assign sent_seq    = packet_seq_reg;
 
 endmodule
