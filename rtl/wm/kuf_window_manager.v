@@ -54,6 +54,11 @@ module kuf_window_manager #(
     input  wire                    epoch_logical,
     output wire [ `KUF_EPOCHS-1:0] epoch_in_use,
 
+    // Sent rounds
+    input wire                     sent_valid,
+    input wire [`KUF_STREAM_W-1:0] sent_stream,
+    input wire [   `KUF_SEQ_W-1:0] sent_seq,
+
     // Round timer and stagger
     input  wire [         `KUF_AXIL_DATA_W-1:0] round_period,
     input  wire [             `KUF_LAYER_W-1:0] newest_window,
@@ -72,6 +77,7 @@ module kuf_window_manager #(
     input  wire                     desc_ready,
     output wire [`KUF_STREAM_W-1:0] desc_stream,
     output wire [ `KUF_BASIS_W-1:0] desc_basis,
+    output wire                     desc_last_basis,
     output wire [   `KUF_SEQ_W-1:0] desc_first_seq,
     output wire [ `KUF_LAYER_W-1:0] desc_layers,
     output wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -122,7 +128,6 @@ module kuf_window_manager #(
   wire                                          job_codecap;
   wire                                          job_erasure;
   wire                                          job_logical;
-  wire [                      `KUF_EPOCH_W-1:0] job_epoch;
   wire                                          job_done;
   wire [                     `KUF_STREAM_W-1:0] job_done_stream;
   wire [                    2*`KUF_STREAMS-1:0] wb_pending;
@@ -131,7 +136,6 @@ module kuf_window_manager #(
   wire [                      `KUF_BASIS_W-1:0] issue_basis;
   wire [                      `KUF_LAYER_W-1:0] issue_commit_layers;
   wire                                          issue_last;
-  wire [                      `KUF_EPOCH_W-1:0] issue_epoch;
 
   // Loader control
   wire                                          loader_start;
@@ -171,6 +175,9 @@ module kuf_window_manager #(
       .epoch_erasure      (epoch_erasure),
       .epoch_logical      (epoch_logical),
       .epoch_in_use       (epoch_in_use),
+      .sent_valid         (sent_valid),
+      .sent_stream        (sent_stream),
+      .sent_seq           (sent_seq),
       .round_period       (round_period),
       .newest_window      (newest_window),
       .stagger_k          (stagger_k),
@@ -185,7 +192,6 @@ module kuf_window_manager #(
       .issue_basis        (issue_basis),
       .issue_commit_layers(issue_commit_layers),
       .issue_last         (issue_last),
-      .issue_epoch        (issue_epoch),
       .wb_pending         (wb_pending),
       .job_valid          (job_valid),
       .job_ready          (job_ready),
@@ -200,7 +206,6 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
-      .job_epoch          (job_epoch),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream)
   );
@@ -227,7 +232,6 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
-      .job_epoch          (job_epoch),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream),
       .wb_pending         (wb_pending),
@@ -236,7 +240,6 @@ module kuf_window_manager #(
       .issue_basis        (issue_basis),
       .issue_commit_layers(issue_commit_layers),
       .issue_last         (issue_last),
-      .issue_epoch        (issue_epoch),
       .loader_start       (loader_start),
       .loader_stream      (loader_stream),
       .loader_first_slot  (loader_first_slot),
@@ -262,6 +265,7 @@ module kuf_window_manager #(
       .desc_ready         (desc_ready),
       .desc_stream        (desc_stream),
       .desc_basis         (desc_basis),
+      .desc_last_basis    (desc_last_basis),
       .desc_first_seq     (desc_first_seq),
       .desc_layers        (desc_layers),
       .desc_commit_layers (desc_commit_layers),

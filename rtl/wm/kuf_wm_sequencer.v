@@ -34,7 +34,6 @@ module kuf_wm_sequencer #(
     input  wire                     job_codecap,
     input  wire                     job_erasure,
     input  wire                     job_logical,
-    input  wire [ `KUF_EPOCH_W-1:0] job_epoch,
     output wire                     job_done,
     output wire [`KUF_STREAM_W-1:0] job_done_stream,
 
@@ -44,7 +43,6 @@ module kuf_wm_sequencer #(
     output wire [  `KUF_BASIS_W-1:0] issue_basis,
     output wire [  `KUF_LAYER_W-1:0] issue_commit_layers,
     output wire                      issue_last,
-    output wire [  `KUF_EPOCH_W-1:0] issue_epoch,
 
     output wire                                          loader_start,
     output wire [                     `KUF_STREAM_W-1:0] loader_stream,
@@ -75,6 +73,7 @@ module kuf_wm_sequencer #(
     input  wire                     desc_ready,
     output wire [`KUF_STREAM_W-1:0] desc_stream,
     output wire [ `KUF_BASIS_W-1:0] desc_basis,
+    output wire                     desc_last_basis,
     output wire [   `KUF_SEQ_W-1:0] desc_first_seq,
     output wire [ `KUF_LAYER_W-1:0] desc_layers,
     output wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -152,7 +151,6 @@ module kuf_wm_sequencer #(
   reg                      codecap_reg;
   reg                      erasure_reg;
   reg                      logical_reg;
-  reg  [ `KUF_EPOCH_W-1:0] epoch_reg;
 
   // Completion rule
   assign activity = cpl_active || token_valid || token_busy || toggle_valid || cmd_valid_reg;
@@ -333,7 +331,6 @@ module kuf_wm_sequencer #(
       first_of_run_reg <= job_first_of_run;
       erasure_reg <= job_erasure;
       logical_reg <= job_logical;
-      epoch_reg <= job_epoch;
     end
   end
 
@@ -364,7 +361,6 @@ module kuf_wm_sequencer #(
   assign issue_basis = basis_reg;
   assign issue_commit_layers = commit_layers_reg;
   assign issue_last = last_basis_reg;
-  assign issue_epoch = epoch_reg;
 
   assign loader_start = (state_reg == ST_WAIT_WB) && wb_clear;
   assign loader_stream = stream_reg;
@@ -386,6 +382,7 @@ module kuf_wm_sequencer #(
   assign desc_valid = (state_reg == ST_DESC);
   assign desc_stream = stream_reg;
   assign desc_basis = basis_reg;
+  assign desc_last_basis = last_basis_reg;
   assign desc_first_seq = first_seq_reg;
   assign desc_layers = layers_reg;
   assign desc_commit_layers = commit_layers_reg;

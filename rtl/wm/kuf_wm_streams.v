@@ -5,7 +5,8 @@
 // stores the round's epoch and stagger in a small slot RAM and counts it. The
 // selector visits the streams in turn, snapshots a stream's count and end-of-run
 // bits from its commit pointer, and turns a ready window into a job. Write-back
-// completions free the committed rounds once the last basis is back.
+// completions free the committed rounds once the last basis is back. An epoch
+// stays in use until the newest round carrying it on each stream is sent.
 
 `include "kuf_defs.vh"
 
@@ -31,6 +32,13 @@ module kuf_wm_streams #(
     input  wire                    epoch_logical,
     output wire [ `KUF_EPOCHS-1:0] epoch_in_use,
 
+    input wire                     sent_valid,
+    input wire [`KUF_STREAM_W-1:0] sent_stream,
+    // Rounds are told apart by the low ROUND_W bits of their sequence number.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   `KUF_SEQ_W-1:0] sent_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input  wire [         `KUF_AXIL_DATA_W-1:0] round_period,
     input  wire [             `KUF_LAYER_W-1:0] newest_window,
     output wire [`KUF_STREAMS*`KUF_LAYER_W-1:0] stagger_k,
@@ -47,7 +55,6 @@ module kuf_wm_streams #(
     input  wire [  `KUF_BASIS_W-1:0] issue_basis,
     input  wire [  `KUF_LAYER_W-1:0] issue_commit_layers,
     input  wire                      issue_last,
-    input  wire [  `KUF_EPOCH_W-1:0] issue_epoch,
     output wire [2*`KUF_STREAMS-1:0] wb_pending,
 
     output wire                     job_valid,
@@ -63,7 +70,6 @@ module kuf_wm_streams #(
     output wire                     job_codecap,
     output wire                     job_erasure,
     output wire                     job_logical,
-    output wire [ `KUF_EPOCH_W-1:0] job_epoch,
     input  wire                     job_done,
     input  wire [`KUF_STREAM_W-1:0] job_done_stream
 );
@@ -75,7 +81,11 @@ module kuf_wm_streams #(
   localparam SLOT_W = `KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW);
   localparam SLOTS = `KUF_SIZE_ROUND_SLOTS(MAX_WINDOW);
   localparam COUNT_W = LAYER_W + 1;
-  localparam EPOCH_COUNT_W = ((BUF_ADDR_W > LAYER_W) ? BUF_ADDR_W : LAYER_W) + 1;
+  // A stream has at most its slots and one window's commit rounds noticed and
+  // unsent, fewer than twice its slots, so the sign of a ROUND_W-bit difference
+  // tells a sent round from an unsent one.
+  localparam ROUND_W = SLOT_W + 2;
+  localparam USE_ENTRIES = STREAMS * EPOCHS;
   localparam META_W = `KUF_EPOCH_W + LAYER_W;
   localparam WIN_MAX = MAX_WINDOW;
 
@@ -87,14 +97,13 @@ module kuf_wm_streams #(
   localparam SEL_DECIDE = 2'd3;
 
   // Per-stream state
-  reg     [   `KUF_SEQ_W-1:0] pointer_reg           [  0:STREAMS-1];
-  reg     [      COUNT_W-1:0] count_reg             [  0:STREAMS-1];
-  reg     [        SLOTS-1:0] eor_reg               [  0:STREAMS-1];
-  reg     [      LAYER_W-1:0] stagger_reg           [  0:STREAMS-1];
+  reg     [   `KUF_SEQ_W-1:0] pointer_reg           [    0:STREAMS-1];
+  reg     [      COUNT_W-1:0] count_reg             [    0:STREAMS-1];
+  reg     [        SLOTS-1:0] eor_reg               [    0:STREAMS-1];
+  reg     [      LAYER_W-1:0] stagger_reg           [    0:STREAMS-1];
   reg     [      STREAMS-1:0] next_start_reg;
   reg     [      STREAMS-1:0] run_fresh_reg;
   reg     [      STREAMS-1:0] in_sequencer_reg;
-  reg     [EPOCH_COUNT_W-1:0] epoch_count_reg       [   0:EPOCHS-1];
 
   // Notice pipeline
   reg                         p1_rnd_valid_reg;
@@ -117,17 +126,14 @@ module kuf_wm_streams #(
   // Write-back tracking
   reg     [    2*STREAMS-1:0] wb_pending_reg;
   reg     [    2*STREAMS-1:0] record_last_reg;
-  reg     [      LAYER_W-1:0] record_count_reg      [0:2*STREAMS-1];
-  reg     [ `KUF_EPOCH_W-1:0] record_epoch_reg      [0:2*STREAMS-1];
+  reg     [      LAYER_W-1:0] record_count_reg      [  0:2*STREAMS-1];
   reg                         rel_valid_reg;
   reg     [`KUF_STREAM_W-1:0] rel_stream_reg;
   reg     [      LAYER_W-1:0] rel_count_reg;
-  reg     [ `KUF_EPOCH_W-1:0] rel_epoch_reg;
   reg                         done_valid_reg;
   reg     [              2:0] done_index_reg;
   wire    [              2:0] done_index;
   wire                        release_now;
-  wire    [ `KUF_EPOCH_W-1:0] release_epoch;
   wire    [      LAYER_W-1:0] release_count;
   wire    [              2:0] issue_index;
 
@@ -146,7 +152,6 @@ module kuf_wm_streams #(
   reg                         sel_codecap_reg;
   reg                         sel_erasure_reg;
   reg                         sel_logical_reg;
-  reg     [ `KUF_EPOCH_W-1:0] sel_epoch_reg;
   reg                         sel_found_reg;
   reg     [      LAYER_W-1:0] sel_first_eor_reg;
   wire                        sel_read;
@@ -169,6 +174,17 @@ module kuf_wm_streams #(
   wire    [      LAYER_W-1:0] take_commit;
   wire                        take_final;
 
+  // Epoch use
+  reg     [      ROUND_W-1:0] sent_next_reg         [    0:STREAMS-1];
+  reg     [      ROUND_W-1:0] newest_reg            [0:USE_ENTRIES-1];
+  reg     [  USE_ENTRIES-1:0] newest_valid_reg;
+  reg     [       EPOCHS-1:0] epoch_in_use_reg;
+  reg     [  USE_ENTRIES-1:0] newest_unsent;
+  reg     [       EPOCHS-1:0] in_use_next;
+  reg     [      ROUND_W-1:0] newest_lead;
+  wire    [      ROUND_W-1:0] new_round;
+  wire    [  USE_ENTRIES-1:0] new_entry;
+
   // Job register
   reg                         job_valid_reg;
   reg     [`KUF_STREAM_W-1:0] job_stream_reg;
@@ -182,7 +198,6 @@ module kuf_wm_streams #(
   reg                         job_codecap_reg;
   reg                         job_erasure_reg;
   reg                         job_logical_reg;
-  reg     [ `KUF_EPOCH_W-1:0] job_epoch_reg;
 
   // Slot RAM
   wire                        meta_ce;
@@ -193,8 +208,9 @@ module kuf_wm_streams #(
   wire    [       SLOT_W-1:0] new_slot;
 
   integer                     s;
-  integer                     e;
   integer                     i;
+  integer                     j;
+  integer                     k;
 
   // Notice stage 1: stagger of a run's first round
   always @(posedge clk) begin
@@ -352,38 +368,63 @@ module kuf_wm_streams #(
     end
   end
 
-  // Epoch use
+  // Release lookup
   assign done_index = done_index_reg;
   assign release_now = done_valid_reg && record_last_reg[done_index];
-  assign release_epoch = record_epoch_reg[done_index];
   assign release_count = record_count_reg[done_index];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (e = 0; e < EPOCHS; e = e + 1) begin
-        epoch_count_reg[e] <= {EPOCH_COUNT_W{1'b0}};
+  // Epoch use: per stream and epoch the newest noticed round, unsent while it
+  // is not behind the stream's sent pointer. A passed entry is cleared so that
+  // the wrap of the round count cannot bring it back.
+  assign new_round = pointer_reg[p2_rnd_stream_reg][ROUND_W-1:0] +
+      {{(ROUND_W - SLOT_W - 1) {1'b0}}, count_reg[p2_rnd_stream_reg][SLOT_W:0]};
+  assign new_entry = p2_rnd_valid_reg ?
+      {{(USE_ENTRIES - 1) {1'b0}}, 1'b1} << {p2_rnd_stream_reg, p2_rnd_epoch_reg} :
+      {USE_ENTRIES{1'b0}};
+
+  always @(*) begin
+    for (j = 0; j < STREAMS; j = j + 1) begin
+      for (k = 0; k < EPOCHS; k = k + 1) begin
+        newest_lead = newest_reg[j*EPOCHS+k] - sent_next_reg[j];
+        newest_unsent[j*EPOCHS+k] = newest_valid_reg[j*EPOCHS+k] && !newest_lead[ROUND_W-1];
       end
-    end else begin
-      for (e = 0; e < EPOCHS; e = e + 1) begin
-        epoch_count_reg[e] <= epoch_count_reg[e] +
-            {{(EPOCH_COUNT_W - 1) {1'b0}}, p2_rnd_valid_reg && p2_rnd_epoch_reg == e[`KUF_EPOCH_W-1:0]} -
-            ((rel_valid_reg && rel_epoch_reg == e[`KUF_EPOCH_W-1:0]) ?
-                {{(EPOCH_COUNT_W - LAYER_W) {1'b0}}, rel_count_reg} :
-                {EPOCH_COUNT_W{1'b0}});
+    end
+    for (k = 0; k < EPOCHS; k = k + 1) begin
+      in_use_next[k] = (rnd_valid && rnd_epoch == k[`KUF_EPOCH_W-1:0]) ||
+                       (p1_rnd_valid_reg && p1_rnd_epoch_reg == k[`KUF_EPOCH_W-1:0]) ||
+                       (p2_rnd_valid_reg && p2_rnd_epoch_reg == k[`KUF_EPOCH_W-1:0]);
+      for (j = 0; j < STREAMS; j = j + 1) begin
+        in_use_next[k] = in_use_next[k] || newest_unsent[j*EPOCHS+k];
       end
     end
   end
 
-  generate
-    for (g = 0; g < EPOCHS; g = g + 1) begin : g_epoch_use
-      assign epoch_in_use[g] = (epoch_count_reg[g] != {EPOCH_COUNT_W{1'b0}}) ||
-                               (p1_rnd_valid_reg && p1_rnd_epoch_reg == g) ||
-                               (p2_rnd_valid_reg && p2_rnd_epoch_reg == g);
+  always @(posedge clk) begin
+    if (p2_rnd_valid_reg) begin
+      newest_reg[{p2_rnd_stream_reg, p2_rnd_epoch_reg}] <= new_round;
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < STREAMS; s = s + 1) begin
+        sent_next_reg[s] <= {ROUND_W{1'b0}};
+      end
+      newest_valid_reg <= {USE_ENTRIES{1'b0}};
+      epoch_in_use_reg <= {EPOCHS{1'b0}};
+    end else begin
+      if (sent_valid) begin
+        sent_next_reg[sent_stream] <= sent_seq[ROUND_W-1:0] + 1'b1;
+      end
+      newest_valid_reg <= new_entry | (newest_valid_reg & newest_unsent);
+      epoch_in_use_reg <= in_use_next;
+    end
+  end
+
+  assign epoch_in_use = epoch_in_use_reg;
 
   // Write-back records and release
-  assign issue_index = {issue_stream, issue_basis == `KUF_BASIS_Z};
+  assign issue_index  = {issue_stream, issue_basis == `KUF_BASIS_Z};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -392,7 +433,6 @@ module kuf_wm_streams #(
       rel_valid_reg   <= 1'b0;
       rel_stream_reg  <= {`KUF_STREAM_W{1'b0}};
       rel_count_reg   <= {LAYER_W{1'b0}};
-      rel_epoch_reg   <= {`KUF_EPOCH_W{1'b0}};
     end else begin
       if (done_valid_reg) begin
         wb_pending_reg[done_index] <= 1'b0;
@@ -405,7 +445,6 @@ module kuf_wm_streams #(
       if (release_now) begin
         rel_stream_reg <= done_index[2:1];
         rel_count_reg  <= release_count;
-        rel_epoch_reg  <= release_epoch;
       end
     end
   end
@@ -413,7 +452,6 @@ module kuf_wm_streams #(
   always @(posedge clk) begin
     if (issue_valid) begin
       record_count_reg[issue_index] <= issue_commit_layers;
-      record_epoch_reg[issue_index] <= issue_epoch;
     end
   end
 
@@ -444,12 +482,10 @@ module kuf_wm_streams #(
 
   // Selector: epoch and window size
   assign sel_epoch_go = (sel_state_reg == SEL_EPOCH) && !p1_start;
-  assign half_window = {1'b0, epoch_window[LAYER_W-1:1]};
-  // An in-place change to a smaller window caps the stagger at W/2 - 1.
-  assign stagger_use = !snap_fresh_reg ? {LAYER_W{1'b0}} :
-                       (meta_stagger < half_window) ? meta_stagger : half_window - 1'b1;
-  assign window_len = epoch_window - stagger_use;
-  assign commit_len = half_window - stagger_use;
+  assign half_window  = {1'b0, epoch_window[LAYER_W-1:1]};
+  assign stagger_use  = snap_fresh_reg ? meta_stagger : {LAYER_W{1'b0}};
+  assign window_len   = epoch_window - stagger_use;
+  assign commit_len   = half_window - stagger_use;
 
   always @(posedge clk) begin
     if (sel_epoch_go) begin
@@ -462,7 +498,6 @@ module kuf_wm_streams #(
       sel_codecap_reg <= epoch_codecap;
       sel_erasure_reg <= epoch_erasure;
       sel_logical_reg <= epoch_logical;
-      sel_epoch_reg <= meta_epoch;
     end
   end
 
@@ -559,7 +594,6 @@ module kuf_wm_streams #(
       job_codecap_reg <= sel_codecap_reg;
       job_erasure_reg <= sel_erasure_reg;
       job_logical_reg <= sel_logical_reg;
-      job_epoch_reg <= sel_epoch_reg;
     end
   end
 
@@ -575,6 +609,5 @@ module kuf_wm_streams #(
   assign job_codecap = job_codecap_reg;
   assign job_erasure = job_erasure_reg;
   assign job_logical = job_logical_reg;
-  assign job_epoch = job_epoch_reg;
 
 endmodule
