@@ -57,6 +57,23 @@ bool Config::same_format(const Config& other) const {
   return distance == other.distance && erasure == other.erasure && streams == other.streams;
 }
 
+bool Config::same_set(const Config& other) const {
+  return same_format(other) && window == other.window && basis == other.basis &&
+         code_capacity == other.code_capacity && logical_output == other.logical_output;
+}
+
+const char* write_result_name(WriteResult result) {
+  switch (result) {
+    case WriteResult::Accepted:
+      return "accepted";
+    case WriteResult::BadConfig:
+      return "BAD_CONFIG";
+    case WriteResult::EpochFull:
+      return "EPOCH_FULL";
+  }
+  return "?";
+}
+
 const char* phase_name(Phase phase) {
   switch (phase) {
     case Phase::Load:
@@ -83,14 +100,19 @@ std::string word_to_string(uint32_t word) {
 
 Model::Model(const Config& config) : build_(config.build) {
   if (!config.valid()) throw ModelError("model: invalid initial config: " + config.check());
-  current_ = std::make_shared<Config>(config);
   reset();
-  *current_ = config;
+  newest_->config = config;
+  written_ = config;
+  round_period_ = config.round_period;
 }
 
 void Model::reset() {
-  current_ = std::make_shared<Config>(Config::reset_for(build_));
+  newest_ = std::make_shared<Epoch>();
+  newest_->config = Config::reset_for(build_);
+  table_.assign(1, newest_);
   pending_.reset();
+  written_ = newest_->config;
+  round_period_ = newest_->config.round_period;
   for (int s = 0; s < kStreams; ++s) {
     streams_[s] = Stream();
     streams_[s].reference[0].assign(kTiles, 0);
@@ -108,8 +130,8 @@ void Model::reset() {
 
 void Model::advance_to(uint64_t cycle) {
   if (cycle <= timer_cycle_) return;
-  const uint64_t period = current_->round_period;
-  const uint64_t half = static_cast<uint64_t>(current_->window / 2);
+  const uint64_t period = round_period_;
+  const uint64_t half = static_cast<uint64_t>(newest_->config.window / 2);
   const uint64_t total = timer_count_ + (cycle - timer_cycle_);
   uint64_t advances = total / period;
   timer_count_ = total % period;
@@ -123,28 +145,110 @@ void Model::advance_to(uint64_t cycle) {
   phase_g_ = static_cast<int>((g + advances) % half);
 }
 
-bool Model::write_config(const Config& written) {
+// Epoch table
+
+int Model::epochs_in_use() const {
+  int count = 0;
+  for (const EpochRef& epoch : table_) count += epoch->carriers > 0 ? 1 : 0;
+  return count;
+}
+
+bool Model::needs_epoch(const Config& written) const {
   Config config = written;
   config.build = build_;
-  if (!config.valid()) return false;
-  if (!config.same_format(*current_)) {
-    pending_ = std::make_shared<Config>(config);
-    return true;
+  config.round_period = round_period_;
+  return config.valid() && !config.same_set(newest_->config) &&
+         config.same_format(newest_->config);
+}
+
+WriteResult Model::write_config(const Config& written) {
+  Config config = written;
+  config.build = build_;
+  config.round_period = round_period_;
+  if (!config.valid()) return WriteResult::BadConfig;
+  if (config.same_set(newest_->config)) {
+    pending_.reset();
+    written_ = config;
+    return WriteResult::Accepted;
   }
-  // Non-format change: the newest epoch changes in place
-  *current_ = config;
-  pending_.reset();
-  for (int s = 0; s < kStreams; ++s) try_windows(s);
+
+  // A set without a format change opens at the next packet, so it needs its
+  // entry now. A format change waits for the switch, which may hold its packet.
+  if (config.same_format(newest_->config) && epochs_in_use() >= kEpochs) {
+    return WriteResult::EpochFull;
+  }
+  pending_ = std::make_unique<Config>(config);
+  written_ = config;
+  return WriteResult::Accepted;
+}
+
+bool Model::opens_now() const {
+  if (!pending_) return false;
+  if (pending_->same_format(newest_->config)) return true;
+  for (const Stream& st : streams_) {
+    if (!st.last_final) return false;
+  }
   return true;
 }
 
-void Model::apply_pending() {
-  if (!pending_) return;
-  for (int s = 0; s < kStreams; ++s) {
-    if (streams_[s].open_run) return;
+const Config& Model::next_packet_config() const {
+  return opens_now() ? *pending_ : newest_->config;
+}
+
+void Model::open_epoch(const Config& config) {
+  const uint64_t number = newest_->number + 1;
+  if (newest_->carriers == 0) {
+    table_.erase(std::remove(table_.begin(), table_.end(), newest_), table_.end());
   }
-  current_ = pending_;
-  pending_.reset();
+  if (static_cast<int>(table_.size()) >= kEpochs) {
+    throw ModelError("epoch " + std::to_string(number) +
+                     " opened while every epoch entry is in use (a format switch must hold "
+                     "its packet until the oldest epoch is free)");
+  }
+  newest_ = std::make_shared<Epoch>();
+  newest_->number = number;
+  newest_->config = config;
+  table_.push_back(newest_);
+}
+
+void Model::release(const EpochRef& epoch) {
+  if (!epoch || epoch->carriers <= 0) throw ModelError("an epoch was released more often than taken");
+  if (--epoch->carriers > 0 || epoch == newest_) return;
+  table_.erase(std::remove(table_.begin(), table_.end(), epoch), table_.end());
+}
+
+EpochRef Model::begin_packet(uint64_t cycle) {
+  advance_to(cycle);
+  if (opens_now()) {
+    open_epoch(*pending_);
+    pending_.reset();
+  }
+  ++newest_->carriers;
+  return newest_;
+}
+
+void Model::record_sent(const Record& record) {
+  if (record.last_basis) release(record.epoch);
+}
+
+EpochRef Model::newest_round_epoch(int stream) const {
+  const Stream& st = streams_[stream];
+  return st.rounds.empty() ? EpochRef() : st.rounds.back().epoch;
+}
+
+void Model::set_stagger(int stream, int k) {
+  Stream& st = streams_[stream];
+  if (st.rounds.empty() || !st.first_window) {
+    throw ModelError("set_stagger: stream " + std::to_string(stream) +
+                     " has no run whose first window is still to come");
+  }
+  const int half = st.rounds.front().epoch->config.window / 2;
+  if (k < 0 || k >= half) {
+    throw ModelError("set_stagger: k " + std::to_string(k) + " is not below W/2 = " +
+                     std::to_string(half));
+  }
+  st.stagger = k;
+  try_windows(stream);
 }
 
 const std::vector<uint8_t>& Model::frame(int stream, Basis pauli) const {
@@ -163,10 +267,18 @@ bool Model::pop_record(int stream, Record& record) {
 }
 
 void Model::push_round(int stream, const RoundInput& round) {
+  push_round(stream, round, begin_packet(round.cycle));
+}
+
+void Model::drop_round(int stream, DropCause cause, bool final, uint64_t cycle) {
+  drop_round(stream, cause, final, begin_packet(cycle), cycle);
+}
+
+void Model::push_round(int stream, const RoundInput& round, const EpochRef& epoch) {
   if (stream < 0 || stream >= kStreams) throw ModelError("push_round: bad stream");
+  if (!epoch || epoch->carriers <= 0) throw ModelError("push_round: the packet holds no epoch");
   advance_to(round.cycle);
-  apply_pending();
-  const Config& config = *current_;
+  const Config& config = epoch->config;
   if (stream >= config.streams) throw ModelError("push_round: stream above the stream count");
   const Geometry geometry(config.distance, build_);
   const size_t stabilizers = static_cast<size_t>(geometry.code_tiles());
@@ -178,11 +290,14 @@ void Model::push_round(int stream, const RoundInput& round) {
     throw ModelError("push_round: erasure vector must hold d*d flags exactly when erasure is on");
   }
   Stream& st = streams_[stream];
+  if (!st.rounds.empty() && st.rounds.back().epoch->number > epoch->number) {
+    throw ModelError("push_round: a round carries an older epoch than the round before it");
+  }
 
   // Detection events against the previous accepted round
   Buffered entry;
   entry.seq = st.next_seq++;
-  entry.epoch = current_;
+  entry.epoch = epoch;
   entry.end_of_run = round.final;
   for (int basis = 0; basis < 2; ++basis) {
     const std::vector<uint8_t>& raw = basis == 0 ? round.x : round.z;
@@ -196,7 +311,7 @@ void Model::push_round(int stream, const RoundInput& round) {
   }
   for (size_t q = 0; q < round.erasure.size(); ++q) entry.erasure[q] = round.erasure[q] & 1;
 
-  // Stagger of a new run
+  // Stagger of a new run, with W of the round's epoch
   if (st.run_start_next) {
     const int half = config.window / 2;
     const int g = phase_g_ < half ? phase_g_ : 0;
@@ -209,17 +324,24 @@ void Model::push_round(int stream, const RoundInput& round) {
     st.run_start_next = false;
   }
   st.open_run = !round.final;
+  st.last_final = round.final;
   if (round.final) st.run_start_next = true;
   st.rounds.push_back(entry);
   try_windows(stream);
 }
 
-void Model::drop_round(int stream, DropCause cause, bool final, uint64_t cycle) {
+void Model::drop_round(int stream, DropCause cause, bool final, const EpochRef& epoch,
+                       uint64_t cycle) {
   advance_to(cycle);
-  apply_pending();
+  release(epoch);
   ++dropped_[static_cast<int>(cause)];
-  if (stream < 0 || stream >= kStreams || !final) return;
+  if (stream < 0 || stream >= kStreams) return;
   Stream& st = streams_[stream];
+
+  // The last round of a stream for the format switch
+  if (cause == DropCause::Overflow) st.last_final = final;
+  if (cause == DropCause::Framing && final) st.last_final = true;
+  if (!final) return;
   st.reference[0].assign(kTiles, 0);
   st.reference[1].assign(kTiles, 0);
   if (!st.open_run || st.rounds.empty()) return;
@@ -233,9 +355,10 @@ void Model::try_windows(int stream) {
   Stream& st = streams_[stream];
   for (;;) {
     if (st.rounds.empty()) return;
-    const Config& config = *st.rounds.front().epoch;
+    const Config& config = st.rounds.front().epoch->config;
     const int half = config.window / 2;
-    const int stagger = st.first_window ? std::min(st.stagger, half - 1) : 0;
+    const int stagger = st.first_window ? st.stagger : 0;
+    if (stagger >= half) throw ModelError("stagger k is not below W/2 of the run's first window");
     const int nominal = std::max(1, config.window - stagger);
     const size_t limit = std::min(st.rounds.size(), static_cast<size_t>(nominal));
     size_t end = limit;
@@ -258,7 +381,7 @@ void Model::try_windows(int stream) {
 
 void Model::decode_window(int stream, size_t layers, int commit_layers, bool final) {
   Stream& st = streams_[stream];
-  const Config config = *st.rounds.front().epoch;
+  const Config config = st.rounds.front().epoch->config;
   const int d = config.distance;
   const Geometry geometry(d, build_);
   const bool first_of_run = st.first_window;
@@ -267,6 +390,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     st.observable[0] = st.observable[1] = false;
   }
 
+  const int last_basis = config.basis == Basis::X ? 0 : 1;
   for (int basis = 0; basis < 2; ++basis) {
     if (config.basis != Basis::Both && static_cast<int>(config.basis) != basis) continue;
     const Basis b = basis == 0 ? Basis::X : Basis::Z;
@@ -305,6 +429,8 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
       rec.seq = st.rounds[l].seq;
       rec.distance = d;
       rec.logical = config.logical_output;
+      rec.epoch = st.rounds[l].epoch;
+      rec.last_basis = basis == last_basis;
       rec.mask.assign(d * d, 0);
       for (int a = 0; a < d; ++a) {
         for (int c = 0; c < d; ++c) {

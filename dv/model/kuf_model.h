@@ -33,6 +33,7 @@ constexpr int kDistanceMax = 17;
 constexpr int kSmallDistanceMax = 9;
 constexpr int kWindowMin = 2;
 constexpr int kWindowMax = 34;
+constexpr int kEpochs = 4;
 
 constexpr int kPortNW = 0;
 constexpr int kPortNE = 1;
@@ -102,7 +103,23 @@ struct Config {
   std::string check() const;
   bool valid() const { return check().empty(); }
   bool same_format(const Config& other) const;
+  // The seven CONFIG fields, without the round period and the build
+  bool same_set(const Config& other) const;
 };
+
+// Outcome of a CONFIG write
+enum class WriteResult : uint8_t { Accepted, BadConfig, EpochFull };
+const char* write_result_name(WriteResult result);
+
+// One entry of the epoch table
+struct Epoch {
+  uint64_t number = 0;  // epochs opened since reset, the reset set is 0
+  Config config;
+  // Rounds carrying it whose first beat was accepted and that have neither
+  // been dropped nor had their last record sent
+  int carriers = 0;
+};
+using EpochRef = std::shared_ptr<Epoch>;
 
 // Tile roles, neighbours and data positions of one distance
 class Geometry {
@@ -275,6 +292,8 @@ struct Record {
   std::vector<uint8_t> mask;  // d*d, physical order r*d + c
   bool flip = false;
   bool observable = false;
+  EpochRef epoch;           // epoch of the round
+  bool last_basis = false;  // record of the window's last basis, which frees the round
 };
 
 struct WindowStats {
@@ -295,15 +314,34 @@ class Model {
  public:
   explicit Model(const Config& config = Config());
 
-  // CONFIG write: false (BAD_CONFIG) leaves everything unchanged
-  bool write_config(const Config& config);
-  bool format_pending() const { return pending_ != nullptr; }
+  // CONFIG write in the cycle it takes effect, after the first beats of that cycle
+  WriteResult write_config(const Config& config);
   const BuildSize& build() const { return build_; }
-  const Config& config() const { return *current_; }
+  // ACTIVE, CONFIG and STATUS.PENDING
+  const Config& config() const { return newest_->config; }
+  const Config& written() const { return written_; }
+  bool pending() const { return pending_ != nullptr; }
+  bool format_pending() const { return pending_ && !pending_->same_format(newest_->config); }
+  // The set the next accepted first beat will carry, if no write comes first
+  const Config& next_packet_config() const;
+  const EpochRef& newest() const { return newest_; }
+  int epochs_in_use() const;
+  // A valid set that differs from the newest epoch in place, which needs an entry
+  bool needs_epoch(const Config& config) const;
+  void set_round_period(uint32_t cycles) { round_period_ = cycles ? cycles : 1; }
 
-  // Ingest events in the order the block sees them
+  // Ingest events in port order. begin_packet takes the epoch of a packet
+  // whose first beat was accepted, and every such packet is then either
+  // pushed or dropped with that epoch.
+  EpochRef begin_packet(uint64_t cycle = 0);
+  void push_round(int stream, const RoundInput& round, const EpochRef& epoch);
+  void drop_round(int stream, DropCause cause, bool final, const EpochRef& epoch,
+                  uint64_t cycle = 0);
+  // Whole packets, first beat and TLAST at once
   void push_round(int stream, const RoundInput& round);
   void drop_round(int stream, DropCause cause, bool final, uint64_t cycle = 0);
+  // The last beat of a record has left (as the write that takes effect now sees it)
+  void record_sent(const Record& record);
   // Moves the round timer forward to a cycle counted from the end of reset
   void advance_to(uint64_t cycle);
   int round_phase() const { return phase_g_; }
@@ -319,6 +357,8 @@ class Model {
   int stagger(int stream) const { return streams_[stream].stagger; }
   uint32_t next_seq(int stream) const { return streams_[stream].next_seq; }
   uint64_t dropped(DropCause cause) const { return dropped_[static_cast<int>(cause)]; }
+  // Epoch of the newest buffered round of a stream, null when none is buffered
+  EpochRef newest_round_epoch(int stream) const;
 
   // Called with every decoded window, after commit
   std::function<void(int stream, Basis basis, const WindowDecoder&)> on_window;
@@ -326,11 +366,13 @@ class Model {
   void set_measure_costs(bool on) { measure_costs_ = on; }
   // Forces k of the next run of a stream (-1: from the round timer)
   void force_stagger(int stream, int k) { streams_[stream].forced_stagger = k; }
+  // Replaces k of the run under way, before its first window is formed
+  void set_stagger(int stream, int k);
 
  private:
   struct Buffered {
     uint32_t seq;
-    std::shared_ptr<Config> epoch;
+    EpochRef epoch;
     TileBits events[2];  // X, Z, tile order
     DataBits erasure;    // physical r*d + c
     bool end_of_run;
@@ -343,23 +385,29 @@ class Model {
     bool open_run = false;        // a round of an unfinished run is buffered
     bool run_start_next = true;   // next accepted round starts a run
     bool first_window = true;     // next window is the first of its run
+    bool last_final = true;       // the last round (accepted or counted drop) was final
     int stagger = 0;
     int forced_stagger = -1;
     std::vector<uint8_t> frame[2];  // X, Z; physical order
     bool observable[2] = {false, false};  // X-basis, Z-basis
   };
 
-  void apply_pending();
+  bool opens_now() const;
+  void open_epoch(const Config& config);
+  void release(const EpochRef& epoch);
   void try_windows(int stream);
   void decode_window(int stream, size_t layers, int commit_layers, bool final);
 
   BuildSize build_;
-  std::shared_ptr<Config> current_;
-  std::shared_ptr<Config> pending_;
+  EpochRef newest_;
+  std::vector<EpochRef> table_;  // epochs in use, and the newest
+  std::unique_ptr<Config> pending_;
+  Config written_;
   std::array<Stream, kStreams> streams_;
   std::array<std::deque<Record>, kStreams> records_;
   std::vector<WindowStats> stats_;
   uint64_t dropped_[2] = {0, 0};
+  uint32_t round_period_ = 575;
   uint64_t timer_cycle_ = 0;
   uint64_t timer_count_ = 0;
   int phase_g_ = 0;

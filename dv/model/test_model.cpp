@@ -539,19 +539,20 @@ void test_streams() {
     Model model;
     Config bad;
     bad.distance = 4;
-    CHECK(!model.write_config(bad), "even distance refused");
+    CHECK(model.write_config(bad) == WriteResult::BadConfig, "even distance refused");
     bad.distance = 11;
     bad.streams = 2;
-    CHECK(!model.write_config(bad), "two streams at 11 refused");
+    CHECK(model.write_config(bad) == WriteResult::BadConfig, "two streams at 11 refused");
     bad.streams = 1;
     bad.window = 36;
-    CHECK(!model.write_config(bad), "window 36 refused");
+    CHECK(model.write_config(bad) == WriteResult::BadConfig, "window 36 refused");
     bad.window = 0;
-    CHECK(!model.write_config(bad), "window 0 refused");
+    CHECK(model.write_config(bad) == WriteResult::BadConfig, "window 0 refused");
     Config next;
     next.distance = 5;
     next.window = 10;
-    CHECK(model.write_config(next) && model.format_pending(), "format change pending");
+    CHECK(model.write_config(next) == WriteResult::Accepted && model.format_pending(),
+          "format change pending");
     model.push_round(0, zero_round(5, false, false));
     CHECK(!model.format_pending() && model.config().distance == 5, "applied at the first packet");
     Config larger = next;
@@ -670,14 +671,15 @@ void test_build_sizes() {
   Model model(Config::reset_for(BuildSize{5, 10}));
   Config set = model.config();
   set.window = 8;
-  CHECK(model.write_config(set), "window 8 taken by the 5/10 build");
+  CHECK(model.write_config(set) == WriteResult::Accepted, "window 8 taken by the 5/10 build");
   Config beyond = set;
   beyond.distance = 7;
-  CHECK(!model.write_config(beyond), "distance 7 refused by the 5/10 build");
+  CHECK(model.write_config(beyond) == WriteResult::BadConfig, "distance 7 refused by the 5/10 build");
   beyond = set;
   beyond.window = 12;
-  CHECK(!model.write_config(beyond), "window 12 refused by the 5/10 build");
-  CHECK(model.config().distance == 5 && model.config().window == 8 && !model.format_pending(),
+  CHECK(model.write_config(beyond) == WriteResult::BadConfig, "window 12 refused by the 5/10 build");
+  CHECK(model.config().window == 10 && model.written().window == 8 && model.pending() &&
+            !model.format_pending(),
         "refused sets leave the configuration");
 }
 
@@ -691,6 +693,268 @@ bool refuses(Lookup lookup) {
   return false;
 }
 
+Config set_of(int distance, int window, Basis basis, int streams) {
+  Config config;
+  config.distance = distance;
+  config.window = window;
+  config.basis = basis;
+  config.streams = streams;
+  return config;
+}
+
+// Pops records of a stream and sends them, up to the last-basis record of a round
+int send_through(Model& model, int stream, uint32_t seq) {
+  int sent = 0;
+  Record record;
+  while (model.pop_record(stream, record)) {
+    model.record_sent(record);
+    ++sent;
+    if (record.seq == seq && record.last_basis) break;
+  }
+  return sent;
+}
+
+int windows_from(const Model& model, int stream, uint32_t first_seq, Basis basis) {
+  int found = 0;
+  for (const WindowStats& stat : model.window_stats()) {
+    if (stat.stream == stream && stat.first_seq == first_seq && stat.basis == basis) ++found;
+  }
+  return found;
+}
+
+const WindowStats* window_at(const Model& model, int stream, uint32_t first_seq, Basis basis) {
+  for (const WindowStats& stat : model.window_stats()) {
+    if (stat.stream == stream && stat.first_seq == first_seq && stat.basis == basis) return &stat;
+  }
+  return nullptr;
+}
+
+void test_epochs() {
+  // An in-place set opens at the next packet of any stream
+  {
+    Model model(set_of(9, 18, Basis::Both, 2));
+    model.push_round(0, zero_round(9, false, false));
+    Config narrow = set_of(9, 10, Basis::Both, 2);
+    CHECK(model.write_config(narrow) == WriteResult::Accepted, "in-place set accepted");
+    CHECK(model.pending() && !model.format_pending() && model.config().window == 18 &&
+              model.written().window == 10,
+          "in-place set pending, ACTIVE kept");
+    const EpochRef opened = model.begin_packet();
+    CHECK(opened->number == 1 && opened->config.window == 10 && !model.pending() &&
+              model.config().window == 10,
+          "next first beat opens epoch 1");
+    model.push_round(1, zero_round(9, false, false), opened);
+    CHECK(model.newest_round_epoch(1) == opened, "the packet carries the new epoch");
+    CHECK(model.newest_round_epoch(0)->number == 0, "the earlier round keeps epoch 0");
+
+    // A later set replaces the pending one, a set equal to ACTIVE cancels it
+    Config wider = narrow;
+    wider.window = 12;
+    model.write_config(wider);
+    wider.window = 14;
+    model.write_config(wider);
+    CHECK(model.pending() && model.written().window == 14 && model.next_packet_config().window == 14,
+          "the second set replaces the first");
+    CHECK(model.write_config(narrow) == WriteResult::Accepted && !model.pending() &&
+              model.written().window == 10,
+          "a set equal to ACTIVE cancels the pending set");
+    model.push_round(0, zero_round(9, false, false));
+    CHECK(model.newest()->number == 1, "a cancelled set opens nothing");
+
+    // A write in the cycle of a first beat: the packet opens the set pending
+    // before, and the write is checked against that epoch
+    model.write_config(wider);
+    const EpochRef same_cycle = model.begin_packet();
+    CHECK(model.write_config(wider) == WriteResult::Accepted && !model.pending(),
+          "the write equal to the epoch its cycle opened cancels nothing new");
+    CHECK(same_cycle->config.window == 14, "the packet opens the set pending before the write");
+    model.push_round(0, zero_round(9, false, false), same_cycle);
+  }
+
+  // A format set waits until every stream's last round was final
+  {
+    Model model(set_of(5, 10, Basis::Both, 2));
+    model.push_round(0, zero_round(5, false, false));
+    Config larger = set_of(7, 10, Basis::Both, 2);
+    CHECK(model.write_config(larger) == WriteResult::Accepted && model.format_pending(),
+          "format set pending");
+    model.push_round(1, zero_round(5, false, true));
+    model.drop_round(1, DropCause::Overflow, false);
+    model.push_round(0, zero_round(5, false, true));
+    CHECK(model.config().distance == 5 && model.next_packet_config().distance == 5,
+          "a round dropped for overflow keeps stream 1 open");
+    model.drop_round(1, DropCause::Framing, true);
+    CHECK(model.config().distance == 5 && model.next_packet_config().distance == 7,
+          "a framing drop with the final mark ends stream 1");
+    model.push_round(0, zero_round(7, false, false));
+    CHECK(model.config().distance == 7 && !model.pending(), "format switch at the next packet");
+  }
+
+  // Worked example of the interface: two streams at d = 9, W = 18
+  {
+    Model model(set_of(9, 18, Basis::Both, 2));
+    for (int r = 0; r <= 20; ++r) {
+      model.push_round(1, zero_round(9, false, false));
+      if (r == 0) model.set_stagger(1, 0);
+    }
+    for (int r = 0; r <= 40; ++r) {
+      model.push_round(0, zero_round(9, false, false));
+      if (r == 0) model.set_stagger(0, 0);
+    }
+    CHECK(model.write_config(set_of(9, 10, Basis::Both, 2)) == WriteResult::Accepted,
+          "W = 10 after round 40");
+    for (int r = 41; r <= 44; ++r) model.push_round(0, zero_round(9, false, false));
+    CHECK(model.newest_round_epoch(0)->number == 1, "rounds 41 to 44 carry epoch 1");
+    CHECK(model.write_config(set_of(9, 10, Basis::X, 2)) == WriteResult::Accepted,
+          "basis X after round 44");
+    for (int r = 45; r <= 60; ++r) model.push_round(0, zero_round(9, false, false));
+    CHECK(model.newest_round_epoch(0)->number == 2, "round 45 opens epoch 2");
+    for (int r = 21; r <= 27; ++r) model.push_round(1, zero_round(9, false, r == 27));
+
+    for (uint32_t first : {0u, 9u, 18u, 27u, 36u}) {
+      const WindowStats* x = window_at(model, 0, first, Basis::X);
+      const WindowStats* z = window_at(model, 0, first, Basis::Z);
+      CHECK(x && z && x->layers == 18 && x->commit_layers == 9 && z->layers == 18,
+            "stream 0 window at %u decoded under epoch 0", first);
+    }
+    const WindowStats* next = window_at(model, 0, 45, Basis::X);
+    CHECK(next && next->layers == 10 && next->commit_layers == 5 &&
+              windows_from(model, 0, 45, Basis::Z) == 0,
+          "window at 45 decoded as W = 10 in the X basis");
+    CHECK(window_at(model, 0, 50, Basis::X) && windows_from(model, 0, 50, Basis::Z) == 0,
+          "window at 50 under epoch 2");
+    int epoch1_first = 0;
+    for (const WindowStats& stat : model.window_stats()) {
+      if (stat.stream == 0 && stat.first_seq >= 41 && stat.first_seq <= 44) ++epoch1_first;
+    }
+    CHECK(epoch1_first == 0, "no window starts with a round of epoch 1");
+
+    // Stream 1's rounds 21 to 27 carry epoch 2, but its windows start with epoch-0 rounds
+    const WindowStats* last = window_at(model, 1, 18, Basis::Z);
+    CHECK(last && last->final && last->layers == 10 && last->commit_layers == 10,
+          "stream 1 ends with a final window of both bases under epoch 0");
+    CHECK(window_at(model, 1, 9, Basis::Z) && window_at(model, 1, 9, Basis::Z)->layers == 18,
+          "stream 1 window at 9 under epoch 0");
+
+    // Records of epoch-1 rounds come from a W = 18 window in both bases
+    int epoch1_records = 0;
+    Record record;
+    while (model.pop_record(0, record)) {
+      if (record.seq >= 41 && record.seq <= 44) {
+        ++epoch1_records;
+        CHECK(record.epoch->number == 1, "record of round %u names epoch 1", record.seq);
+      }
+    }
+    CHECK(epoch1_records == 8, "%d records of rounds 41 to 44, expected 8", epoch1_records);
+  }
+
+  // Refusal example of the interface: d = 17, W = 34, a new W after each packet
+  {
+    Model model;
+    model.push_round(0, zero_round(17, false, false));
+    model.set_stagger(0, 0);
+    const int windows[4] = {32, 30, 28, 26};
+    for (int n = 0; n < 3; ++n) {
+      Config next = model.written();
+      next.window = windows[n];
+      CHECK(model.write_config(next) == WriteResult::Accepted, "write %d accepted", n + 1);
+      model.push_round(0, zero_round(17, false, false));
+      CHECK(model.newest()->number == static_cast<uint64_t>(n + 1), "packet %d opens epoch %d",
+            n + 1, n + 1);
+    }
+    CHECK(model.epochs_in_use() == 4, "%d epochs in use, expected 4", model.epochs_in_use());
+    Config fourth = model.written();
+    fourth.window = windows[3];
+    CHECK(model.needs_epoch(fourth), "W = 26 needs an entry");
+    CHECK(model.write_config(fourth) == WriteResult::EpochFull, "the fourth write is refused");
+    CHECK(model.written().window == 28 && model.config().window == 28 && !model.pending(),
+          "the refused write changes nothing");
+    Config same = model.config();
+    CHECK(model.write_config(same) == WriteResult::Accepted && !model.pending(),
+          "a set equal to ACTIVE needs no entry");
+    Config format = same;
+    format.distance = 15;
+    CHECK(model.write_config(format) == WriteResult::Accepted && model.format_pending(),
+          "a format change is never refused for a full table");
+    CHECK(model.write_config(same) == WriteResult::Accepted && !model.pending(),
+          "and is cancelled again");
+
+    // Round 33 completes window 0; its X record of round 0 alone frees nothing
+    for (int r = 4; r <= 33; ++r) model.push_round(0, zero_round(17, false, false));
+    const WindowStats* first = window_at(model, 0, 0, Basis::Z);
+    CHECK(first && first->layers == 34 && first->commit_layers == 17, "window 0 under epoch 0");
+    Record record;
+    CHECK(model.pop_record(0, record) && record.seq == 0 && !record.last_basis,
+          "the X record of round 0 comes first");
+    model.record_sent(record);
+    CHECK(model.epochs_in_use() == 4, "epoch 0 stays in use until its Z record is sent");
+    send_through(model, 0, 0);
+    CHECK(model.epochs_in_use() == 3, "%d epochs in use after round 0 was sent",
+          model.epochs_in_use());
+    CHECK(model.write_config(fourth) == WriteResult::Accepted, "W = 26 accepted once epoch 0 is free");
+    for (int r = 34; r <= 44; ++r) model.push_round(0, zero_round(17, false, false));
+    const WindowStats* third = window_at(model, 0, 17, Basis::X);
+    CHECK(third && third->layers == 28 && third->commit_layers == 14,
+          "window at 17 decoded under epoch 3 (W = 28)");
+    CHECK(model.newest()->number == 4 && model.newest()->config.window == 26,
+          "round 34 opens epoch 4");
+  }
+
+  // A dropped packet frees its epoch, and an unused newest epoch is not in use
+  {
+    Model model(set_of(3, 6, Basis::X, 1));
+    model.push_round(0, zero_round(3, false, false));
+    for (int w : {4, 2}) {
+      CHECK(model.write_config(set_of(3, w, Basis::X, 1)) == WriteResult::Accepted, "W = %d", w);
+      model.push_round(0, zero_round(3, false, false));
+    }
+    CHECK(model.write_config(set_of(3, 8, Basis::X, 1)) == WriteResult::Accepted, "W = 8");
+    model.drop_round(0, DropCause::Overflow, false);
+    CHECK(model.newest()->number == 3 && model.epochs_in_use() == 3,
+          "the dropped packet opened epoch 3 and freed it, %d in use", model.epochs_in_use());
+    CHECK(model.write_config(set_of(3, 10, Basis::X, 1)) == WriteResult::Accepted,
+          "three in use leave an entry");
+    model.push_round(0, zero_round(3, false, false));
+    CHECK(model.epochs_in_use() == 4, "epochs 0, 1, 2 and 4 in use");
+    CHECK(model.write_config(set_of(3, 12, Basis::X, 1)) == WriteResult::EpochFull,
+          "a fifth entry is refused");
+  }
+
+  // Entries free out of order across streams: the specification counts the
+  // epochs in use, whatever their age
+  {
+    Model model(set_of(9, 18, Basis::X, 2));
+    model.push_round(1, zero_round(9, false, false));
+    model.set_stagger(1, 0);
+    model.write_config(set_of(9, 2, Basis::X, 2));
+    model.push_round(0, zero_round(9, false, true));
+    send_through(model, 0, 0);
+    for (int w : {4, 6}) {
+      model.write_config(set_of(9, w, Basis::X, 2));
+      model.push_round(0, zero_round(9, false, false));
+    }
+    CHECK(model.newest()->number == 3 && model.epochs_in_use() == 3,
+          "epochs 0, 2 and 3 in use, %d counted", model.epochs_in_use());
+    CHECK(model.write_config(set_of(9, 8, Basis::X, 2)) == WriteResult::Accepted,
+          "the free entry of epoch 1 takes the new set although epoch 0 is in use");
+  }
+
+  // A format switch cannot open a fifth entry
+  {
+    Model model(set_of(3, 6, Basis::X, 1));
+    model.push_round(0, zero_round(3, false, false));
+    for (int w : {4, 2, 8}) {
+      model.write_config(set_of(3, w, Basis::X, 1));
+      model.push_round(0, zero_round(3, false, w == 8));
+    }
+    CHECK(model.epochs_in_use() == 4, "four epochs in use before the switch");
+    model.write_config(set_of(5, 6, Basis::X, 1));
+    CHECK(refuses([&] { model.begin_packet(); }),
+          "a switching packet taken while every epoch is in use");
+  }
+  std::printf("epochs: in-place and format sets, both interface examples, refusals\n");
+}
+
 void test_definitions_file() {
   // The model's mirrors of the shared header
   const DefinitionsFile header;
@@ -702,6 +966,7 @@ void test_definitions_file() {
       {"KUF_PORTS", kPorts},
       {"KUF_LINKS", kLinks},
       {"KUF_STREAMS", kStreams},
+      {"KUF_EPOCHS", kEpochs},
       {"KUF_DIST_MIN", kDistanceMin},
       {"KUF_SMALL_DIST_MAX", kSmallDistanceMax},
       {"KUF_WIN_MIN", kWindowMin},
@@ -785,6 +1050,7 @@ int main() {
   test_random_windows();
   test_streams();
   test_build_sizes();
+  test_epochs();
   try {
     test_definitions_file();
   } catch (const ModelError& error) {
