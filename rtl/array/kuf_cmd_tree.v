@@ -25,39 +25,10 @@ module kuf_cmd_tree #(
 );
 
   // Tree shape
-  function integer tree_levels;
-    input integer count;
-    integer span;
-    begin
-      tree_levels = 1;
-      span = 4;
-      while (span < count) begin
-        tree_levels = tree_levels + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
-
-  function integer node_count;
-    input integer level;
-    begin
-      node_count = (COUNT + (1 << (2 * level)) - 1) >> (2 * level);
-    end
-  endfunction
-
-  function integer node_offset;
-    input integer level;
-    integer index;
-    begin
-      node_offset = 0;
-      for (index = 1; index < level; index = index + 1) begin
-        node_offset = node_offset + node_count(index);
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
   localparam LEVELS = tree_levels(COUNT);
-  localparam NODES = node_offset(LEVELS + 1);
+  localparam NODES = tree_nodes(COUNT);
 
   wire [NODES*VALID_W-1:0] valid_bus;
   wire [ NODES*DATA_W-1:0] data_bus;
@@ -69,9 +40,9 @@ module kuf_cmd_tree #(
   // Fan-out registers
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      for (node = 0; node < node_count(level); node = node + 1) begin : g_node
-        localparam SELF = node_offset(level) + node;
-        localparam PARENT = node_offset(level + 1) + (node >> 2);
+      for (node = 0; node < node_count(COUNT, level); node = node + 1) begin : g_node
+        localparam SELF = node_offset(COUNT, level) + node;
+        localparam PARENT = node_offset(COUNT, level + 1) + (node >> 2);
 
         wire [VALID_W-1:0] source_valid;
         wire [ DATA_W-1:0] source_data;

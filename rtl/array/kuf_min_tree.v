@@ -23,43 +23,10 @@ module kuf_min_tree #(
 );
 
   // Tree shape
-  function integer tree_levels;
-    input integer count;
-    integer span;
-    begin
-      tree_levels = 1;
-      span = 4;
-      while (span < count) begin
-        tree_levels = tree_levels + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
-
-  function integer node_count;
-    input integer level;
-    begin
-      if (level == 0) begin
-        node_count = COUNT;
-      end else begin
-        node_count = (COUNT + (1 << (2 * level)) - 1) >> (2 * level);
-      end
-    end
-  endfunction
-
-  function integer node_offset;
-    input integer level;
-    integer index;
-    begin
-      node_offset = 0;
-      for (index = 1; index < level; index = index + 1) begin
-        node_offset = node_offset + node_count(index);
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
   localparam LEVELS = tree_levels(COUNT);
-  localparam TOTAL = node_offset(LEVELS + 1);
+  localparam TOTAL = tree_nodes(COUNT);
   localparam PATH_W = 2 * LEVELS;
 
   wire [TOTAL-1:0] valid_bus;
@@ -72,8 +39,8 @@ module kuf_min_tree #(
 
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      for (node = 0; node < node_count(level); node = node + 1) begin : g_node
-        localparam SELF = node_offset(level) + node;
+      for (node = 0; node < node_count(COUNT, level); node = node + 1) begin : g_node
+        localparam SELF = node_offset(COUNT, level) + node;
 
         wire [3:0] child_valid;
         wire [4*KEY_W-1:0] child_key;
@@ -90,7 +57,7 @@ module kuf_min_tree #(
         // Gather children
         for (child = 0; child < 4; child = child + 1) begin : g_child
           localparam INDEX = 4 * node + child;
-          if (INDEX >= node_count(level - 1)) begin : g_none
+          if (INDEX >= node_count(COUNT, level - 1)) begin : g_none
             assign child_valid[child] = 1'b0;
             assign child_key[child*KEY_W+:KEY_W] = {KEY_W{1'b0}};
             assign child_path[child*PATH_W+:PATH_W] = {PATH_W{1'b0}};
@@ -99,7 +66,7 @@ module kuf_min_tree #(
             assign child_key[child*KEY_W+:KEY_W] = s_key[INDEX*KEY_W+:KEY_W];
             assign child_path[child*PATH_W+:PATH_W] = {PATH_W{1'b0}};
           end else begin : g_inner
-            localparam SOURCE = node_offset(level - 1) + INDEX;
+            localparam SOURCE = node_offset(COUNT, level - 1) + INDEX;
             assign child_valid[child] = valid_bus[SOURCE];
             assign child_key[child*KEY_W+:KEY_W] = key_bus[SOURCE*KEY_W+:KEY_W];
             assign child_path[child*PATH_W+:PATH_W] = path_bus[SOURCE*PATH_W+:PATH_W];

@@ -22,43 +22,10 @@ module kuf_or_tree #(
 );
 
   // Tree shape
-  function integer tree_levels;
-    input integer count;
-    integer span;
-    begin
-      tree_levels = 1;
-      span = 4;
-      while (span < count) begin
-        tree_levels = tree_levels + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
-
-  function integer node_count;
-    input integer level;
-    begin
-      if (level == 0) begin
-        node_count = COUNT;
-      end else begin
-        node_count = (COUNT + (1 << (2 * level)) - 1) >> (2 * level);
-      end
-    end
-  endfunction
-
-  function integer node_offset;
-    input integer level;
-    integer index;
-    begin
-      node_offset = 0;
-      for (index = 1; index < level; index = index + 1) begin
-        node_offset = node_offset + node_count(index);
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
   localparam LEVELS = tree_levels(COUNT);
-  localparam TOTAL = node_offset(LEVELS + 1);
+  localparam TOTAL = tree_nodes(COUNT);
 
   wire [TOTAL*WIDTH-1:0] node_bus;
 
@@ -68,8 +35,8 @@ module kuf_or_tree #(
 
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      for (node = 0; node < node_count(level); node = node + 1) begin : g_node
-        localparam SELF = node_offset(level) + node;
+      for (node = 0; node < node_count(COUNT, level); node = node + 1) begin : g_node
+        localparam SELF = node_offset(COUNT, level) + node;
 
         wire [4*WIDTH-1:0] child_bits;
         wire [  WIDTH-1:0] merged;
@@ -78,12 +45,12 @@ module kuf_or_tree #(
         // Gather children
         for (child = 0; child < 4; child = child + 1) begin : g_child
           localparam INDEX = 4 * node + child;
-          if (INDEX >= node_count(level - 1)) begin : g_none
+          if (INDEX >= node_count(COUNT, level - 1)) begin : g_none
             assign child_bits[child*WIDTH+:WIDTH] = {WIDTH{1'b0}};
           end else if (level == 1) begin : g_leaf
             assign child_bits[child*WIDTH+:WIDTH] = s_leaf[INDEX*WIDTH+:WIDTH];
           end else begin : g_inner
-            localparam SOURCE = node_offset(level - 1) + INDEX;
+            localparam SOURCE = node_offset(COUNT, level - 1) + INDEX;
             assign child_bits[child*WIDTH+:WIDTH] = node_bus[SOURCE*WIDTH+:WIDTH];
           end
         end

@@ -51,36 +51,14 @@ module kuf_tile_array #(
 );
 
   // Tree shape
-  function integer array_levels;
-    input integer count;
-    integer span;
-    begin
-      array_levels = 1;
-      span = 4;
-      while (span < count) begin
-        array_levels = array_levels + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
-
-  function integer array_nodes;
-    input integer count;
-    integer level;
-    begin
-      array_nodes = 0;
-      for (level = 1; level <= array_levels(count); level = level + 1) begin
-        array_nodes = array_nodes + ((count + (1 << (2 * level)) - 1) >> (2 * level));
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
   localparam TILES = ROWS * SLOTS;
   localparam DATA_ROWS = ROWS - 1;
   localparam DATA_COLS = 2 * SLOTS + 1;
   localparam DATA_BITS = DATA_ROWS * DATA_COLS;
-  localparam LEVELS = array_levels(TILES);
-  localparam NODES = array_nodes(TILES);
+  localparam LEVELS = tree_levels(TILES);
+  localparam NODES = tree_nodes(TILES);
   localparam MSG_W = `KUF_MSG_W;
   localparam PORTS = `KUF_PORTS;
   localparam LINKS = `KUF_LINKS;

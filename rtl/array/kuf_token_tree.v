@@ -25,43 +25,10 @@ module kuf_token_tree #(
 );
 
   // Tree shape
-  function integer tree_levels;
-    input integer count;
-    integer span;
-    begin
-      tree_levels = 1;
-      span = 4;
-      while (span < count) begin
-        tree_levels = tree_levels + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
-
-  function integer node_count;
-    input integer level;
-    begin
-      if (level == 0) begin
-        node_count = COUNT;
-      end else begin
-        node_count = (COUNT + (1 << (2 * level)) - 1) >> (2 * level);
-      end
-    end
-  endfunction
-
-  function integer node_offset;
-    input integer level;
-    integer index;
-    begin
-      node_offset = 0;
-      for (index = 1; index < level; index = index + 1) begin
-        node_offset = node_offset + node_count(index);
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
   localparam LEVELS = tree_levels(COUNT);
-  localparam TOTAL = node_offset(LEVELS + 1);
+  localparam TOTAL = tree_nodes(COUNT);
 
   wire [TOTAL-1:0] out_valid_bus;
   wire [TOTAL*DATA_W-1:0] out_data_bus;
@@ -75,8 +42,8 @@ module kuf_token_tree #(
 
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      for (node = 0; node < node_count(level); node = node + 1) begin : g_node
-        localparam SELF = node_offset(level) + node;
+      for (node = 0; node < node_count(COUNT, level); node = node + 1) begin : g_node
+        localparam SELF = node_offset(COUNT, level) + node;
 
         wire [3:0] child_valid;
         wire [4*DATA_W-1:0] child_data;
@@ -97,14 +64,14 @@ module kuf_token_tree #(
         // Gather children
         for (child = 0; child < 4; child = child + 1) begin : g_child
           localparam INDEX = 4 * node + child;
-          if (INDEX >= node_count(level - 1)) begin : g_none
+          if (INDEX >= node_count(COUNT, level - 1)) begin : g_none
             assign child_valid[child] = 1'b0;
             assign child_data[child*DATA_W+:DATA_W] = {DATA_W{1'b0}};
           end else if (level == 1) begin : g_leaf
             assign child_valid[child] = s_valid[INDEX];
             assign child_data[child*DATA_W+:DATA_W] = s_data[INDEX*DATA_W+:DATA_W];
           end else begin : g_inner
-            localparam SOURCE = node_offset(level - 1) + INDEX;
+            localparam SOURCE = node_offset(COUNT, level - 1) + INDEX;
             assign child_valid[child] = out_valid_bus[SOURCE];
             assign child_data[child*DATA_W+:DATA_W] = out_data_bus[SOURCE*DATA_W+:DATA_W];
           end
@@ -165,7 +132,7 @@ module kuf_token_tree #(
         if (level == LEVELS) begin : g_root
           assign out_ready_bus[SELF] = m_ready;
         end else begin : g_inner_ready
-          localparam PARENT = node_offset(level + 1) + (node >> 2);
+          localparam PARENT = node_offset(COUNT, level + 1) + (node >> 2);
           assign out_ready_bus[SELF] = grant_bus[PARENT*4+(node&3)];
         end
       end
