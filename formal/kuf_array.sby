@@ -54,6 +54,7 @@ setundef -anyseq
 [files]
 ../rtl/include/kuf_defs.vh
 ../rtl/include/kuf_sizes.vh
+../rtl/include/kuf_tree.vh
 ../rtl/common/kuf_clock_gate.v
 ../rtl/array/kuf_link_slice.v
 ../rtl/array/kuf_tile_link.v

@@ -98,21 +98,10 @@ module kuf_array_formal #(
   );
 
   // Depths as the array computes them
-  function integer tree_depth;
-    input integer count;
-    integer span;
-    begin
-      tree_depth = 1;
-      span = 4;
-      while (span < count) begin
-        tree_depth = tree_depth + 1;
-        span = span * 4;
-      end
-    end
-  endfunction
+  `include "kuf_tree.vh"
 
-  localparam CPL_DEPTH = tree_depth(TILES);
-  localparam SETTLE = tree_depth(TILES) + `KUF_TILE_PIPE_DEPTH + CPL_DEPTH;
+  localparam CPL_DEPTH = tree_levels(TILES);
+  localparam SETTLE = tree_levels(TILES) + `KUF_TILE_PIPE_DEPTH + CPL_DEPTH;
 
   // One clock edge per two solver steps
   kuf_formal_clock u_clock (
