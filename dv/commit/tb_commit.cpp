@@ -30,6 +30,7 @@ struct Edge {
 struct Window {
   int stream;
   int basis;  // 0 X, 1 Z
+  bool last_basis;  // Z with basis both, else the only basis
   int distance;
   int layers;
   int commit;
@@ -48,6 +49,8 @@ struct Beat {
   int tuser;
   int window_beats;  // on a window's first beat: beats of the whole window
   int window_records;
+  bool sent;  // last beat of a last-basis record: the round is reported sent
+  uint32_t seq;
 };
 
 struct WriteBack {
@@ -144,9 +147,10 @@ struct Model {
       int tuser = w.basis | ((w.logical ? 1 : 0) << 1);
       if (w.logical) {
         uint64_t data = seq | (uint64_t(flip) << 32) | (uint64_t(parity) << 33);
-        beats->push_back({data, true, w.stream, tuser, 0, 0});
+        beats->push_back({data, true, w.stream, tuser, 0, 0, w.last_basis, seq});
       } else {
-        beats->push_back({seq | (uint64_t(w.distance) << 32), false, w.stream, tuser, 0, 0});
+        beats->push_back(
+            {seq | (uint64_t(w.distance) << 32), false, w.stream, tuser, 0, 0, false, seq});
         int count = (w.distance * w.distance + 63) / 64;
         for (int b = 0; b < count; b++) {
           uint64_t data = 0;
@@ -154,7 +158,8 @@ struct Model {
             int bit = b * 64 + k;
             if (bit < kDataBits && masks[l][bit]) data |= uint64_t(1) << k;
           }
-          beats->push_back({data, b == count - 1, w.stream, tuser, 0, 0});
+          bool last = b == count - 1;
+          beats->push_back({data, last, w.stream, tuser, 0, 0, last && w.last_basis, seq});
         }
       }
     }
@@ -259,6 +264,7 @@ struct Generator {
       Window b = w;
       b.basis = basis;
       b.model_restart = s.first && first_basis;
+      b.last_basis = s.basis_mode != 2 || basis == 1;
       first_basis = false;
       b.edges = edges;
       if (chance(50)) {
@@ -310,6 +316,7 @@ struct Phase {
   int edge_pct;
   int reset_at;  // window index after which reset hits, -1 for none
   bool full_rate;  // m_axis_tready held high: every window's beats leave back to back
+  bool hold_sent;  // hold m_axis_tready low for long at the last beat of last-basis records
 };
 
 // Output rate of one phase: windows whose beats left back to back
@@ -353,6 +360,15 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   int window_records = 0;
   bool window_logical = false;
   int window_distance = 0;
+  // Sent pulse owed for the cycle after a last-basis record's last beat
+  bool sent_owed = false;
+  int sent_owed_stream = 0;
+  uint32_t sent_owed_seq = 0;
+  uint64_t sent_expected = 0;
+  uint64_t sent_seen = 0;
+  int long_holds = 0;
+  bool held_this_beat = false;
+  for (const Beat& b : beats) sent_expected += b.sent;
 
   while (true) {
     if (phase.reset_at >= 0 && !did_reset && int(edge_window) == phase.reset_at &&
@@ -388,6 +404,11 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
         gen.make_windows(int(gen.rng() % streams), &windows);
       }
       for (const Window& w : windows) model.apply(w, &beats, &wbs);
+      sent_owed = false;
+      held_this_beat = false;
+      sent_expected = 0;
+      sent_seen = 0;
+      for (const Beat& b : beats) sent_expected += b.sent;
       desc_sent = 0;
       edge_window = 0;
       edge_index = 0;
@@ -403,6 +424,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       dut->desc_first_of_run = w.first_of_run;
       dut->desc_distance = w.distance;
       dut->desc_logical = w.logical;
+      dut->desc_last_basis = w.last_basis;
       dut->eval();
       if (!dut->desc_ready) bench.error("descriptor not taken in the first cycle after reset");
       desc_sent = 1;
@@ -428,6 +450,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       dut->desc_first_of_run = w.first_of_run;
       dut->desc_distance = w.distance;
       dut->desc_logical = w.logical;
+      dut->desc_last_basis = w.last_basis;
     } else if (!dut->desc_valid || !(desc_sent < windows.size())) {
       dut->desc_valid = 0;
     }
@@ -453,6 +476,13 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     }
 
     // Sinks
+    if (phase.hold_sent && hold == 0 && !held_this_beat && dut->m_axis_tvalid &&
+        dut->m_axis_tlast && !beats.empty() && beats.front().sent) {
+      // The output holds the last beat that completes a round
+      hold = gen.pick(50, 1500);
+      held_this_beat = true;
+      long_holds++;
+    }
     if (phase.full_rate) {
       dut->m_axis_tready = 1;
     } else if (hold > 0) {
@@ -467,6 +497,18 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     dut->frame_rd_pauli = gen.pick(0, 1);
     dut->frame_rd_word = gen.pick(0, 15);
     dut->eval();
+
+    // The sent pulse follows the TLAST transfer of a last-basis record by one cycle
+    bool owed_round = int(dut->sent_stream) == sent_owed_stream && dut->sent_seq == sent_owed_seq;
+    if (bool(dut->sent_valid) != sent_owed || (sent_owed && !owed_round)) {
+      char text[160];
+      snprintf(text, sizeof text, "sent pulse %d stream %d seq %u, expected %d stream %d seq %u",
+               int(dut->sent_valid), int(dut->sent_stream), dut->sent_seq, int(sent_owed),
+               sent_owed_stream, sent_owed_seq);
+      bench.error(text);
+    }
+    sent_seen += dut->sent_valid;
+    sent_owed = false;
 
     bool progress = false;
     bool desc_taken = dut->desc_valid && dut->desc_ready;
@@ -504,6 +546,12 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
                    (unsigned long long)b.data, int(b.last), b.tid, b.tuser);
           bench.error(text);
         }
+        if (b.sent) {
+          sent_owed = true;
+          sent_owed_stream = b.tid;
+          sent_owed_seq = b.seq;
+        }
+        if (b.last) held_this_beat = false;
         if (b.window_beats > 0) {
           window_begin = bench.cycle;
           window_left = b.window_beats;
@@ -586,7 +634,20 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   // Quiet: observables and frames against the model
   dut->desc_valid = 0;
   dut->edge_valid = 0;
-  for (int c = 0; c < 4; c++) bench.tick();
+  for (int c = 0; c < 4; c++) {
+    dut->eval();
+    if (bool(dut->sent_valid) != (c == 0 && sent_owed))
+      bench.error("sent pulse wrong after the last beat");
+    sent_seen += dut->sent_valid;
+    bench.tick();
+  }
+  if (sent_seen != sent_expected) {
+    char text[120];
+    snprintf(text, sizeof text, "%llu sent pulses for %llu last-basis records",
+             (unsigned long long)sent_seen, (unsigned long long)sent_expected);
+    bench.error(text);
+  }
+  if (phase.hold_sent && long_holds == 0) bench.error("no last-basis record was held at the port");
   if (dut->busy) bench.error("busy with nothing left to commit");
   for (int s = 0; s < kStreams; s++) {
     int expected = model.obs[s][0] | (model.obs[s][1] << 1);
@@ -612,9 +673,10 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       }
     }
   }
-  printf("phase %-22s windows %4zu beats %6llu cycle %8llu errors %d\n", phase.name,
-         windows.size(), (unsigned long long)beats_seen, (unsigned long long)bench.cycle,
-         bench.errors);
+  printf("phase %-22s windows %4zu beats %6llu sent %5llu cycle %8llu errors %d\n", phase.name,
+         windows.size(), (unsigned long long)beats_seen, (unsigned long long)sent_seen,
+         (unsigned long long)bench.cycle, bench.errors);
+  if (phase.hold_sent) printf("  %d last-basis records held at the port\n", long_holds);
   if (phase.full_rate) {
     printf("  full rate: %llu windows, %llu records, %llu beats in %llu cycles, "
            "%llu windows slower than one beat per cycle\n",
@@ -660,13 +722,14 @@ int main(int argc, char** argv) {
   dut->rst_n = 1;
 
   const Phase phases[] = {
-      {"small streams, free", false, 120, 100, 100, 100, -1, false},
-      {"small streams, held", false, 120, 30, 40, 70, -1, false},
-      {"large, random", true, 80, 70, 60, 80, -1, false},
-      {"reset in traffic", false, 120, 60, 60, 80, 20, false},
-      {"after reset, large", true, 60, 90, 90, 90, -1, false},
-      {"full rate, small", false, 120, 100, 100, 100, -1, true},
-      {"full rate, large", true, 80, 100, 100, 100, -1, true},
+      {"small streams, free", false, 120, 100, 100, 100, -1, false, false},
+      {"small streams, held", false, 120, 30, 40, 70, -1, false, false},
+      {"large, random", true, 80, 70, 60, 80, -1, false, false},
+      {"reset in traffic", false, 120, 60, 60, 80, 20, false, false},
+      {"after reset, large", true, 60, 90, 90, 90, -1, false, false},
+      {"full rate, small", false, 120, 100, 100, 100, -1, true, false},
+      {"full rate, large", true, 80, 100, 100, 100, -1, true, false},
+      {"held at sent records", false, 40, 80, 80, 80, -1, false, true},
   };
   bool ok = true;
   for (const Phase& phase : phases) {

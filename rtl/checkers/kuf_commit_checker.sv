@@ -13,6 +13,7 @@ module kuf_commit_checker #(
     input logic                     desc_ready,
     input logic [`KUF_STREAM_W-1:0] desc_stream,
     input logic [ `KUF_BASIS_W-1:0] desc_basis,
+    input logic                     desc_last_basis,
     input logic [   `KUF_SEQ_W-1:0] desc_first_seq,
     input logic [ `KUF_LAYER_W-1:0] desc_layers,
     input logic [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -41,6 +42,7 @@ module kuf_commit_checker #(
     input logic                                         rec_ready,
     input logic [                    `KUF_STREAM_W-1:0] rec_stream,
     input logic                                         rec_basis,
+    input logic                                         rec_last_basis,
     input logic [                       `KUF_SEQ_W-1:0] rec_seq,
     input logic                                         rec_logical,
     input logic [                      `KUF_DIST_W-1:0] rec_distance,
@@ -51,6 +53,7 @@ module kuf_commit_checker #(
     input logic [                                               1:0] desc_count_reg,
     input logic                                                      window_start,
     input logic [                                 `KUF_STREAM_W-1:0] head_stream,
+    input logic                                                      head_last_basis,
     input logic [                                   `KUF_DIST_W-1:0] head_distance,
     input logic [                                  `KUF_LAYER_W-1:0] head_layers,
     input logic [                                  `KUF_LAYER_W-1:0] head_commit_layers,
@@ -79,8 +82,8 @@ module kuf_commit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && !desc_ready |=> desc_valid &&
       $stable(
-      {desc_stream, desc_basis, desc_first_seq, desc_layers, desc_commit_layers,
-               desc_final, desc_first_of_run, desc_distance, desc_logical}
+      {desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers,
+               desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical}
   ));
 
   a_edge_hold :
@@ -100,7 +103,8 @@ module kuf_commit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid && !rec_ready |=> rec_valid &&
       $stable(
-      {rec_stream, rec_basis, rec_seq, rec_logical, rec_distance, rec_mask, rec_flip, rec_obs}
+      {rec_stream, rec_basis, rec_last_basis, rec_seq, rec_logical, rec_distance, rec_mask,
+               rec_flip, rec_obs}
   ));
 
   // Descriptor FIFO bounds
@@ -117,6 +121,25 @@ module kuf_commit_checker #(
   a_basis :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid |-> desc_basis == `KUF_BASIS_X || desc_basis == `KUF_BASIS_Z);
+
+  // Z is the last basis, alone or after X
+  a_z_last_basis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_basis == `KUF_BASIS_Z |-> desc_last_basis);
+
+  // Every record of a window carries the window's last-basis mark
+  logic window_last_basis_reg;
+
+  always_ff @(posedge clk) begin
+    if (window_start) window_last_basis_reg <= head_last_basis;
+  end
+
+  a_rec_last_basis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> rec_last_basis == window_last_basis_reg);
+
+  c_record_not_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_ready && !rec_last_basis);
 
   a_small_streams :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +231,7 @@ bind kuf_commit kuf_commit_checker #(
     .desc_ready           (desc_ready),
     .desc_stream          (desc_stream),
     .desc_basis           (desc_basis),
+    .desc_last_basis      (desc_last_basis),
     .desc_first_seq       (desc_first_seq),
     .desc_layers          (desc_layers),
     .desc_commit_layers   (desc_commit_layers),
@@ -233,6 +257,7 @@ bind kuf_commit kuf_commit_checker #(
     .rec_ready            (rec_ready),
     .rec_stream           (rec_stream),
     .rec_basis            (rec_basis),
+    .rec_last_basis       (rec_last_basis),
     .rec_seq              (rec_seq),
     .rec_logical          (rec_logical),
     .rec_distance         (rec_distance),
@@ -242,6 +267,7 @@ bind kuf_commit kuf_commit_checker #(
     .desc_count_reg       (desc_count_reg),
     .window_start         (window_start),
     .head_stream          (head_stream),
+    .head_last_basis      (head_last_basis),
     .head_distance        (head_distance),
     .head_layers          (head_layers),
     .head_commit_layers   (head_commit_layers),

@@ -8,15 +8,22 @@ module kuf_output_checker #(
     input logic clk,
     input logic rst_n,
 
-    input logic rec_valid,
-    input logic rec_ready,
+    input logic                     rec_valid,
+    input logic                     rec_ready,
+    input logic [`KUF_STREAM_W-1:0] rec_stream,
+    input logic                     rec_last_basis,
+    input logic [   `KUF_SEQ_W-1:0] rec_seq,
 
     input logic [     `KUF_AXIS_W-1:0] m_axis_tdata,
     input logic                        m_axis_tvalid,
     input logic                        m_axis_tready,
     input logic                        m_axis_tlast,
     input logic [   `KUF_STREAM_W-1:0] m_axis_tid,
-    input logic [`KUF_OUT_TUSER_W-1:0] m_axis_tuser
+    input logic [`KUF_OUT_TUSER_W-1:0] m_axis_tuser,
+
+    input logic                     sent_valid,
+    input logic [`KUF_STREAM_W-1:0] sent_stream,
+    input logic [   `KUF_SEQ_W-1:0] sent_seq
 );
 
   localparam SEQ_W = `KUF_SEQ_W;
@@ -117,19 +124,84 @@ module kuf_output_checker #(
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
 
+  // Taken records in port order, so the packet that ends on the port names its round
+  logic [`KUF_STREAM_W-1:0] taken_stream_reg  [3];
+  logic                     taken_last_reg    [3];
+  logic [   `KUF_SEQ_W-1:0] taken_seq_reg     [3];
+  logic [              1:0] taken_count_reg;
+  logic                     expect_sent_reg;
+  logic [`KUF_STREAM_W-1:0] expect_stream_reg;
+  logic [   `KUF_SEQ_W-1:0] expect_seq_reg;
+  logic                     packet_end;
+  logic                     record_in;
+  logic [              1:0] record_slot;
+
+  assign packet_end  = beat_fire && m_axis_tlast;
+  assign record_in   = rec_valid && rec_ready;
+  assign record_slot = taken_count_reg - {1'b0, packet_end};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count_reg <= '0;
+      expect_sent_reg <= 1'b0;
+    end else begin
+      expect_sent_reg <= packet_end && taken_count_reg != '0 && taken_last_reg[0];
+      if (packet_end) begin
+        expect_stream_reg <= taken_stream_reg[0];
+        expect_seq_reg <= taken_seq_reg[0];
+        taken_stream_reg[0] <= taken_stream_reg[1];
+        taken_last_reg[0] <= taken_last_reg[1];
+        taken_seq_reg[0] <= taken_seq_reg[1];
+        taken_stream_reg[1] <= taken_stream_reg[2];
+        taken_last_reg[1] <= taken_last_reg[2];
+        taken_seq_reg[1] <= taken_seq_reg[2];
+      end
+      if (record_in) begin
+        taken_stream_reg[record_slot] <= rec_stream;
+        taken_last_reg[record_slot] <= rec_last_basis;
+        taken_seq_reg[record_slot] <= rec_seq;
+      end
+      taken_count_reg <= record_slot + {1'b0, record_in};
+    end
+  end
+
+  // Sent only in the cycle after the TLAST transfer of a last-basis record, with its round
+  a_sent_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> $past(packet_end));
+
+  a_sent_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid == expect_sent_reg);
+
+  a_sent_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> sent_stream == expect_stream_reg && sent_seq == expect_seq_reg);
+
+  a_sent_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> !sent_valid);
+
+  c_sent_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready && m_axis_tlast && taken_last_reg[0]);
+
 endmodule
 
 bind kuf_output kuf_output_checker #(
     .MAX_DISTANCE(MAX_DISTANCE)
 ) u_output_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rec_valid    (rec_valid),
-    .rec_ready    (rec_ready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tid   (m_axis_tid),
-    .m_axis_tuser (m_axis_tuser)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rec_valid     (rec_valid),
+    .rec_ready     (rec_ready),
+    .rec_stream    (rec_stream),
+    .rec_last_basis(rec_last_basis),
+    .rec_seq       (rec_seq),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tid    (m_axis_tid),
+    .m_axis_tuser  (m_axis_tuser),
+    .sent_valid    (sent_valid),
+    .sent_stream   (sent_stream),
+    .sent_seq      (sent_seq)
 );
