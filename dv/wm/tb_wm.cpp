@@ -61,7 +61,6 @@ struct Round {
   int epoch = 0;
   bool run_start = false;
   int stagger = 0;
-  uint64_t notice_cycle = 0;
 };
 
 struct Beat {
@@ -120,8 +119,9 @@ class Bench {
   Vkuf_window_manager* dut() { return dut_; }
 
   // Scenario knobs
-  std::vector<Epoch> epochs{4};
-  std::vector<int> run_epochs;       // epochs a new run may use
+  std::vector<Epoch> settings;       // sets software writes; the first is in force from reset
+  double open_rate = 0;              // a notice opens a new epoch with one of the sets
+  double switch_rate = 0;            // a run start with every run ended switches the format
   int streams = 1;
   int rounds_per_stream = 200;
   uint32_t round_period = 37;
@@ -140,7 +140,12 @@ class Bench {
   uint64_t stop_after = 0;           // leave in mid-traffic after this many cycles
   bool notice_first_cycle = false;   // a round notice in the first cycle after reset
   bool start_together = false;       // every stream's first round in the first cycles
-  double inplace_rate = 0;           // in-place changes of window, basis, noise model, output
+  double sent_rate = 0.5;            // a record reported sent in a cycle
+  uint64_t sent_hold_from = 0;       // no record sent for sent_hold_cycles from this cycle
+  uint64_t sent_hold_cycles = 0;
+  bool hold_at_final = false;        // the hold waits for a final window holding every
+                                     // unreleased round of an epoch that no new round carries
+  bool require_multi_epoch = false;  // a window whose rounds carry several epochs must be seen
 
   int required_load_classes = 0;     // bit c: a window of load class c must be seen
 
@@ -164,6 +169,9 @@ class Bench {
       }
       if (errors > 20) break;
     }
+    // The last sent rounds free their epochs two cycles after their pulse
+    for (int i = 0; i < 3 && errors == 0; ++i) step();
+    if (dut_->epoch_in_use != 0) fail("an epoch is still in use with every round sent");
     report();
     return errors;
   }
@@ -199,39 +207,50 @@ class Bench {
   uint32_t released_[kStreams] = {};
   bool run_open_[kStreams] = {};
   int run_left_[kStreams] = {};
-  int run_epoch_[kStreams] = {};
   int latest_stagger_[kStreams] = {};
-  int epoch_rounds_[4] = {};
   int produced_[kStreams] = {};
 
-  // In-place changes: every setting each epoch has had, with the cycle it started
-  std::vector<std::vector<std::pair<uint64_t, Epoch>>> history_{4};
-  uint64_t last_any_notice_ = 0;
-  int inplace_changes_ = 0;
-  int capped_ = 0;
+  // Epoch table: sets open at a notice into the entry after the newest, once it is free
+  std::vector<Epoch> epochs{4};
+  int epochs_opened_ = 0;
+  int format_switches_ = 0;
+  size_t switch_turn_ = 0;
 
-  void change_in_place() {
-    if (inplace_rate == 0 || uniform() >= inplace_rate) return;
-    if (cycle_ < last_any_notice_ + 3) return;
-    int e = run_epochs[pick(0, (int)run_epochs.size() - 1)];
-    Epoch next = epochs[e];
-    next.window = 2 * pick(1, 17);
-    next.basis = pick(0, 2);
-    next.codecap = uniform() < 0.3;
-    next.logical = uniform() < 0.5;
-    epochs[e] = next;
-    history_[e].push_back({cycle_, next});
-    inplace_changes_++;
+  bool any_run_open() const {
+    for (int s = 0; s < streams; ++s)
+      if (run_open_[s]) return true;
+    return false;
+  }
+
+  void maybe_open_epoch() {
+    bool switch_now = !any_run_open() && uniform() < switch_rate;
+    if (!switch_now && (open_rate == 0 || uniform() >= open_rate)) return;
+    int next = (newest_epoch_ + 1) % 4;
+    if ((dut_->epoch_in_use >> next) & 1) return;  // refused, every epoch in use
+    // Format switches take the sets in turn, so every format is decoded
+    Epoch set = switch_now ? settings[++switch_turn_ % settings.size()]
+                           : settings[pick(0, (int)settings.size() - 1)];
+    const Epoch& newest = epochs[newest_epoch_];
+    bool format = set.distance != newest.distance || set.erasure != newest.erasure;
+    if (format && any_run_open()) {
+      // A format change waits for every run to end, so only the other fields apply now
+      set.distance = newest.distance;
+      set.erasure = newest.erasure;
+      format = false;
+    }
+    epochs[next] = set;
+    newest_epoch_ = next;
+    epochs_opened_++;
+    format_switches_ += format;
   }
 
   // Expected windows
   uint32_t pointer_[kStreams] = {};
   bool fresh_[kStreams] = {true, true, true, true};
   bool second_pending_[kStreams] = {};
-  Epoch matched_setting_;
-  bool maybe_second_[kStreams] = {};
   Epoch window_setting_[kStreams];
   Window pending_second_[kStreams];
+  int multi_epoch_windows_ = 0;
   uint32_t committed_[kStreams] = {};
 
   // Write-back and release
@@ -239,20 +258,35 @@ class Bench {
     uint64_t due;
     int stream, basis;
     bool last;
-    bool maybe_last;
     int commit;
-    int epoch;
   };
   std::deque<WriteBack> writebacks_;
   bool wb_outstanding_[kStreams][2] = {};
   uint64_t wb_done_cycle_[kStreams][2] = {};
   struct Release {
-    int stream, count, epoch;
-    bool optional;
-    uint64_t deadline;
+    int stream, count;
   };
   std::deque<Release> releases_;
-  std::vector<std::pair<int, int>> epoch_release_, freeing_;
+
+  // Output stand-in: last-basis records in the order the commit unit sends them
+  struct Record {
+    int stream;
+    uint32_t seq;
+  };
+  std::deque<Record> unsent_;
+  bool sent_now_ = false;
+  Record sent_record_{};
+  bool hold_started_ = false;
+
+  // Epoch use: noticed rounds per epoch, less the sent ones. A round sent in
+  // cycle t is taken off after cycle t + 1, so the count seen in cycle n holds
+  // the notices up to n - 1 and the sent pulses up to n - 2, which is exactly
+  // what epoch_in_use must show.
+  int carried_[4] = {};
+  int sent_epoch_previous_ = -1;
+  int unreleased_[4] = {};
+  uint64_t held_after_release_ = 0;  // cycles an epoch's rounds were all released but not sent
+  uint64_t epochs_freed_ = 0;
 
   // Array
   enum class Phase { Idle, Load, Merge, Odd, Grow, Peel };
@@ -323,11 +357,12 @@ class Bench {
       if (produced_[s] < rounds_per_stream || run_open_[s]) return false;
       if (committed_[s] != noticed_[s] || released_[s] != noticed_[s]) return false;
     }
-    return phase_ == Phase::Idle && !peel_running_;
+    return phase_ == Phase::Idle && !peel_running_ && unsent_.empty();
   }
 
   void reset() {
-    for (int e = 0; e < 4; ++e) history_[e] = {{0, epochs[e]}};
+    for (int e = 0; e < 4; ++e) epochs[e] = settings[0];
+    newest_epoch_ = 0;
     dut_->rst_n = 0;
     dut_->clk = 0;
     set_idle_inputs();
@@ -367,6 +402,9 @@ class Bench {
     dut_->peel_acc_layer = 0;
     dut_->peel_acc_tile = 0;
     dut_->desc_ready = 0;
+    dut_->sent_valid = 0;
+    dut_->sent_stream = 0;
+    dut_->sent_seq = 0;
     dut_->token_valid = 0;
     dut_->token_root = 0;
     dut_->cpl_active = 0;
@@ -393,7 +431,7 @@ class Bench {
   // Ingest stand-in: write rows, then the notice
   void make_round(int s, bool eor) {
     uint32_t seq = noticed_[s];
-    const Epoch& e = epochs[run_epoch_[s]];
+    const Epoch& e = epochs[newest_epoch_];
     int d = e.distance;
     Round r;
     r.x_events.assign(kTiles, 0);
@@ -410,9 +448,7 @@ class Bench {
         for (int b = 0; b < d; ++b) r.erasures[a * kDataCols + b] = uniform() < 0.1;
     }
     r.eor = eor;
-    r.epoch = run_epoch_[s];
-    r.notice_cycle = cycle_;
-    last_any_notice_ = cycle_;
+    r.epoch = newest_epoch_;
     r.run_start = !run_open_[s];
     int slot = seq % kSlotsPerStream;
     if (d <= kSmallDistMax) {
@@ -458,8 +494,7 @@ class Bench {
     }
     if (seq == 0) first_tick_[s] = ticks_ + ((timer_ + 1 >= round_period) ? 1 : 0);
     if (r.run_start) {
-      // A new run's epoch is the newest one; g is read in the cycle after the notice
-      newest_epoch_ = r.epoch;
+      // g is read in the cycle after the notice
       dut_->newest_window = epochs[newest_epoch_].window;
       int g = (timer_ + 1 >= round_period) ? advance_phase(phase_g_) : phase_g_;
       int half = e.window / 2;
@@ -472,7 +507,7 @@ class Bench {
     run_open_[s] = !eor;
     noticed_[s]++;
     produced_[s]++;
-    epoch_rounds_[r.epoch]++;
+    unreleased_[r.epoch]++;
     dut_->rnd_valid = 1;
     dut_->rnd_stream = s;
     dut_->rnd_eor = eor;
@@ -490,10 +525,8 @@ class Bench {
       int s = together >= 0 ? together : pick(0, streams - 1);
       bool room = noticed_[s] - released_[s] < kSlotsPerStream;
       if (room && (produced_[s] < rounds_per_stream || run_open_[s])) {
-        if (!run_open_[s]) {
-          run_epoch_[s] = run_epochs[pick(0, (int)run_epochs.size() - 1)];
-          run_left_[s] = pick(1, max_run);
-        }
+        if (!run_open_[s]) run_left_[s] = pick(1, max_run);
+        maybe_open_epoch();
         bool eor = (--run_left_[s] <= 0) || produced_[s] + 1 >= rounds_per_stream;
         make_round(s, eor);
         if (!eor && uniform() < mark_with_notice_rate) {
@@ -550,7 +583,7 @@ class Bench {
     w.stream = s;
     w.first = pointer_[s];
     const Round& head = rounds_[s].at(pointer_[s]);
-    int k = fresh_[s] ? std::min(head.stagger, e.window / 2 - 1) : 0;
+    int k = fresh_[s] ? head.stagger : 0;
     int length = e.window - k;
     int commit = e.window / 2 - k;
     int buffered = noticed_[s] - pointer_[s];
@@ -592,15 +625,16 @@ class Bench {
     return a.stream == b.stream && a.basis == b.basis && a.first == b.first &&
            a.layers == b.layers && a.commit == b.commit && a.final_window == b.final_window &&
            a.first_of_run == b.first_of_run && a.distance == b.distance &&
-           a.logical == b.logical;
+           a.logical == b.logical && a.last_basis == b.last_basis;
   }
 
   std::string describe(const Window& w) {
     char text[200];
     std::snprintf(text, sizeof text,
-                  "stream %d basis %d first %u layers %d commit %d final %d fresh %d d %d log %d",
+                  "stream %d basis %d first %u layers %d commit %d final %d fresh %d d %d log %d "
+                  "last %d",
                   w.stream, w.basis, w.first, w.layers, w.commit, w.final_window,
-                  w.first_of_run, w.distance, w.logical);
+                  w.first_of_run, w.distance, w.logical, w.last_basis);
     return text;
   }
 
@@ -615,69 +649,48 @@ class Bench {
     got.first_of_run = dut_->desc_first_of_run;
     got.distance = dut_->desc_distance;
     got.logical = dut_->desc_logical;
+    got.last_basis = dut_->desc_last_basis;
     int s = got.stream;
     if (s >= streams) {
       fail("descriptor for an unused stream");
       return;
     }
-    Window want{};
-    // A setting change between both bases and one basis leaves the X window ambiguous
-    if (maybe_second_[s]) {
-      maybe_second_[s] = false;
-      second_pending_[s] = same_window(got, pending_second_[s]);
-    }
     if (second_pending_[s]) {
-      want = pending_second_[s];
+      Window want = pending_second_[s];
       second_pending_[s] = false;
       if (!same_window(got, want)) fail("second basis: got " + describe(got) + " want " + describe(want));
     } else {
-      // Settings the epoch had since the window's first round was noticed
+      // The window is decoded under the epoch of its first round, whatever its other rounds carry
       const Round& head = rounds_[s].at(pointer_[s]);
-      std::vector<Epoch> settings;
-      for (auto& entry : history_[head.epoch]) {
-        if (entry.first <= head.notice_cycle) settings.clear();
-        settings.push_back(entry.second);
-      }
-      bool matched = false;
-      bool any_ready = false;
-      bool some_both = false;
-      bool some_single = false;
-      for (const Epoch& setting : settings) {
-        bool race = false;
-        Window alt{};
-        Window candidate = expected_window(s, setting, race, alt);
-        if (candidate.layers < 0) continue;
-        any_ready = true;
-        if ((same_window(got, candidate) || (race && same_window(got, alt))) &&
-            cfg_time_ == !setting.codecap) {
-          matched = true;
-          matched_setting_ = setting;
-          if (setting.basis == kBasisBoth) some_both = true;
-          else some_single = true;
-        } else {
-          want = candidate;
-        }
-      }
-      if (!any_ready) {
+      const Epoch& setting = epochs[head.epoch];
+      bool race = false;
+      Window alt{};
+      Window want = expected_window(s, setting, race, alt);
+      if (want.layers < 0) {
         fail("window taken before it is ready: " + describe(got));
         return;
       }
-      if (!matched) fail("window: got " + describe(got) + " want " + describe(want));
-      if (matched && fresh_[s] && head.stagger > matched_setting_.window / 2 - 1) capped_++;
+      if (!same_window(got, want) && !(race && same_window(got, alt)))
+        fail("window: got " + describe(got) + " want " + describe(want));
+      for (int l = 1; l < got.layers; ++l) {
+        if (rounds_[s].at(got.first + l).epoch != head.epoch) {
+          multi_epoch_windows_++;
+          break;
+        }
+      }
       if (got.first == 0 && got.first_of_run) {
         first_layers_[s] = got.layers;
         first_final_[s] = got.final_window;
       }
-      Window used = got;
-      pointer_[s] += used.commit;
-      committed_[s] += used.commit;
-      fresh_[s] = used.final_window;
-      window_setting_[s] = matched_setting_;
-      if (some_both) {
-        maybe_second_[s] = some_single;
-        second_pending_[s] = !some_single;
-        pending_second_[s] = used;
+      pointer_[s] += got.commit;
+      committed_[s] += got.commit;
+      fresh_[s] = got.final_window;
+      window_setting_[s] = setting;
+      if (setting.basis == kBasisBoth) {
+        second_pending_[s] = true;
+        pending_second_[s] = got;
         pending_second_[s].basis = kBasisZ;
+        pending_second_[s].last_basis = true;
       }
     }
     // Array configuration of this window
@@ -717,9 +730,20 @@ class Bench {
       double per_layer = double(span) / got.layers;
       worst_load_per_layer_[load_class] = std::max(worst_load_per_layer_[load_class], per_layer);
     }
-    bool last = !second_pending_[s] && !maybe_second_[s];
     wb_outstanding_[s][b] = true;
-    writebacks_.push_back({0, s, got.basis, last, maybe_second_[s], got.commit, epoch});
+    writebacks_.push_back({0, s, got.basis, got.last_basis, got.commit});
+    if (got.last_basis) {
+      for (int l = 0; l < got.commit; ++l) unsent_.push_back({s, got.first + l});
+    }
+    if (hold_at_final && !hold_started_ && cycle_ >= sent_hold_from && got.final_window &&
+        got.last_basis && epoch != newest_epoch_) {
+      int inside = 0;
+      for (int l = 0; l < got.commit; ++l) inside += rounds_[s].at(got.first + l).epoch == epoch;
+      if (inside == unreleased_[epoch]) {
+        sent_hold_from = cycle_ + 1;
+        hold_started_ = true;
+      }
+    }
     windows_++;
   }
 
@@ -876,7 +900,6 @@ class Bench {
   }
 
   void set_inputs_for_cycle(uint64_t now) {
-    change_in_place();
     drive_ingest();
     dut_->newest_window = epochs[newest_epoch_].window;
 
@@ -897,9 +920,7 @@ class Bench {
         int b = front.basis == kBasisZ ? 1 : 0;
         wb_outstanding_[front.stream][b] = false;
         wb_done_cycle_[front.stream][b] = now;
-        // An X window that may have been the only basis may release right away
-        if (front.last || front.maybe_last)
-          releases_.push_back({front.stream, front.commit, front.epoch, front.maybe_last, now + 3});
+        if (front.last) releases_.push_back({front.stream, front.commit});
         writebacks_.pop_front();
       }
     }
@@ -925,8 +946,22 @@ class Bench {
     const bool odd_arrived = now >= last_cmd_cycle_ + kCmdDepth + kCplDepth + 3;
     dut_->cpl_odd = odd_arrived ? odd : !odd;
 
-    // Commit takes descriptors with random stalls
-    dut_->desc_ready = uniform() < desc_ready_rate;
+    // Commit takes descriptors with random stalls, and only once the records
+    // before them have nearly all left
+    dut_->desc_ready = uniform() < desc_ready_rate && unsent_.size() <= 2;
+
+    // Output: last-basis records reported sent in order, none while the port is held
+    sent_now_ = false;
+    bool held = now >= sent_hold_from && now < sent_hold_from + sent_hold_cycles &&
+                (hold_started_ || !hold_at_final);
+    if (!unsent_.empty() && !held && uniform() < sent_rate) {
+      sent_now_ = true;
+      sent_record_ = unsent_.front();
+      unsent_.pop_front();
+    }
+    dut_->sent_valid = sent_now_;
+    dut_->sent_stream = sent_record_.stream;
+    dut_->sent_seq = sent_record_.seq;
 
     // Peeling engine
     dut_->peel_done = 0;
@@ -1041,39 +1076,41 @@ class Bench {
     if (dut_->stat_grow_step) grow_pulses_++;
 
     // Release
-    while (!releases_.empty() && releases_.front().optional && now > releases_.front().deadline)
-      releases_.pop_front();
     if (dut_->rel_valid) {
       if (releases_.empty()) {
         fail("unexpected release");
       } else {
-        // Optional releases ahead of the one that came were not taken
-        while (releases_.size() > 1 && releases_.front().optional &&
-               ((int)dut_->rel_stream != releases_.front().stream ||
-                (int)dut_->rel_count != releases_.front().count))
-          releases_.pop_front();
         Release want = releases_.front();
         releases_.pop_front();
         if ((int)dut_->rel_stream != want.stream || (int)dut_->rel_count != want.count)
           fail("release stream " + std::to_string(dut_->rel_stream) + " count " +
                std::to_string(dut_->rel_count) + ", want " + std::to_string(want.stream) + " " +
                std::to_string(want.count));
+        for (int l = 0; l < want.count; ++l)
+          unreleased_[rounds_[want.stream].at(released_[want.stream] + l).epoch]--;
         released_[want.stream] += want.count;
-        epoch_release_.push_back({want.epoch, want.count});
       }
     }
 
-    // Epochs in use and stagger shown; a release frees its epoch one cycle later
-    track_notices(now);
-    for (auto& freed : freeing_) epoch_rounds_[freed.first] -= freed.second;
-    freeing_ = epoch_release_;
-    epoch_release_.clear();
+    // Epochs in use, exactly against our count, then the count of the next cycle
+    bool held_released = false;
     for (int e = 0; e < 4; ++e) {
       bool in_use = (dut_->epoch_in_use >> e) & 1;
-      if (epoch_rounds_[e] > 0 && !in_use && !(dut_->rnd_valid && dut_->rnd_epoch == e))
-        fail("epoch " + std::to_string(e) + " in use but not flagged");
-      if (epoch_rounds_[e] == 0 && in_use && !recent_notice(e)) fail("epoch flagged with no rounds");
+      if (in_use != (carried_[e] > 0)) {
+        fail("epoch " + std::to_string(e) + (in_use ? " flagged with " : " not flagged with ") +
+             std::to_string(carried_[e]) + " rounds noticed and not sent");
+      }
+      if (was_in_use_[e] && !in_use) epochs_freed_++;
+      was_in_use_[e] = in_use;
+      held_released = held_released || (in_use && unreleased_[e] == 0);
     }
+    held_after_release_ += held_released;
+    if (sent_epoch_previous_ >= 0) carried_[sent_epoch_previous_]--;
+    sent_epoch_previous_ = sent_now_ ? rounds_[sent_record_.stream].at(sent_record_.seq).epoch : -1;
+    if (dut_->rnd_valid) carried_[dut_->rnd_epoch]++;
+
+    // Stagger shown
+    track_notices(now);
     for (int s = 0; s < streams; ++s) {
       int shown = (dut_->stagger_k >> (6 * s)) & 0x3f;
       if (stagger_settled_[s] && shown != latest_stagger_[s]) {
@@ -1084,33 +1121,36 @@ class Bench {
     }
   }
 
-  // Notices take three cycles to show in the stagger and epoch outputs
-  std::deque<std::pair<uint64_t, int>> notice_log_;
+  // Notices take three cycles to show in the stagger output
   bool stagger_settled_[kStreams] = {};
   uint64_t last_notice_[kStreams] = {};
+  bool was_in_use_[4] = {};
   void track_notices(uint64_t now) {
     if (dut_->rnd_valid) {
-      notice_log_.push_back({now, dut_->rnd_epoch});
       last_notice_[dut_->rnd_stream] = now + 1;
       stagger_settled_[dut_->rnd_stream] = false;
     }
-    while (!notice_log_.empty() && notice_log_.front().first + 3 < now) notice_log_.pop_front();
     for (int s = 0; s < streams; ++s)
       if (last_notice_[s] != 0 && now >= last_notice_[s] + 2) stagger_settled_[s] = true;
-  }
-  bool recent_notice(int e) {
-    for (auto& n : notice_log_)
-      if (n.second == e) return true;
-    return false;
   }
 
   void report() {
     uint32_t total = 0;
     for (int s = 0; s < streams; ++s) total += committed_[s];
     std::printf("[%s seed %u] %llu cycles, %d windows, %d decodes, %u rounds committed, %d tokens, "
-                "%d in-place changes, %d capped staggers, errors %d\n",
+                "errors %d\n",
                 name_.c_str(), seed_, (unsigned long long)cycle_, windows_, decodes_, total,
-                tokens_accepted_, inplace_changes_, capped_, errors);
+                tokens_accepted_, errors);
+    std::printf("[%s seed %u] %d epochs opened (%d format switches), %d windows over several "
+                "epochs, %llu epoch releases, %llu cycles with an epoch held only by sent "
+                "records\n",
+                name_.c_str(), seed_, epochs_opened_, format_switches_, multi_epoch_windows_,
+                (unsigned long long)epochs_freed_, (unsigned long long)held_after_release_);
+    if (require_multi_epoch && multi_epoch_windows_ == 0)
+      fail("no window had rounds of several epochs");
+    if (hold_at_final && !hold_started_) fail("the output hold never found its final window");
+    if (sent_hold_cycles > 0 && held_after_release_ == 0)
+      fail("the held output never kept an epoch in use past the release of its rounds");
     std::printf("[%s seed %u] load cycles per layer (windows of 10 layers or more): two-cycle "
                 "class %.2f, erasure d 11..15 %.2f, erasure d 17 %.2f; quiet phase %d..%d cycles; "
                 "longest decode %llu cycles\n",
@@ -1161,11 +1201,12 @@ class Bench {
 // Scenarios
 int run_small(uint32_t seed, int streams) {
   Bench bench(seed, "small" + std::to_string(streams));
-  bench.epochs[0] = {9, 18, kBasisBoth, false, false, false};
-  bench.epochs[1] = {5, 10, kBasisX, false, true, true};
-  bench.epochs[2] = {7, 6, kBasisZ, true, true, false};
-  bench.epochs[3] = {3, 2, kBasisBoth, false, true, false};
-  bench.run_epochs = {0, 1, 2, 3};
+  bench.settings = {{9, 18, kBasisBoth, false, false, false},
+                    {5, 10, kBasisX, false, true, true},
+                    {7, 6, kBasisZ, true, true, false},
+                    {3, 2, kBasisBoth, false, true, false}};
+  bench.open_rate = 0.02;
+  bench.switch_rate = 0.7;
   bench.streams = streams;
   bench.rounds_per_stream = 160;
   bench.max_run = 50;
@@ -1174,26 +1215,51 @@ int run_small(uint32_t seed, int streams) {
   return bench.run();
 }
 
-int run_inplace(uint32_t seed, int streams) {
-  // Window size, basis, noise model and output changed in place under traffic
-  Bench bench(seed, "inplace" + std::to_string(streams));
-  bench.epochs[0] = {9, 18, kBasisBoth, false, true, false};
-  bench.epochs[1] = {5, 10, kBasisX, false, false, true};
-  bench.run_epochs = {0, 1};
+int run_epoch_mix(uint32_t seed, int streams) {
+  // A new epoch every few rounds, so windows hold rounds of several epochs and
+  // epoch entries are reused; 600 rounds a stream wrap the round count of the
+  // epoch tracking more than twice
+  Bench bench(seed, "epoch_mix" + std::to_string(streams));
+  bench.settings = {{9, 18, kBasisBoth, false, true, false},
+                    {9, 10, kBasisX, false, true, true},
+                    {9, 34, kBasisZ, true, true, false},
+                    {9, 4, kBasisBoth, false, true, true},
+                    {9, 12, kBasisX, true, true, false}};
+  bench.open_rate = 0.15;
   bench.streams = streams;
-  bench.rounds_per_stream = 200;
-  bench.max_run = 60;
-  bench.inplace_rate = 0.002;
+  bench.rounds_per_stream = 600;
+  bench.max_run = 80;
+  bench.require_multi_epoch = true;
+  return bench.run();
+}
+
+int run_held_output(uint32_t seed) {
+  // The output sends nothing for 30,000 cycles from the descriptor of a final
+  // window whose epoch no other buffered or new round carries: its rounds are
+  // released while their records wait, and the epoch must stay in use
+  Bench bench(seed, "held_output");
+  bench.settings = {{5, 10, kBasisBoth, false, false, false},
+                    {5, 6, kBasisX, false, false, true},
+                    {5, 8, kBasisZ, true, false, false}};
+  bench.open_rate = 0.1;
+  bench.streams = 2;
+  bench.rounds_per_stream = 150;
+  bench.max_run = 40;
+  bench.sent_hold_from = 1500;
+  bench.sent_hold_cycles = 30000;
+  bench.hold_at_final = true;
+  bench.cycle_limit = 400000;
   return bench.run();
 }
 
 int run_large(uint32_t seed) {
   Bench bench(seed, "large");
-  bench.epochs[0] = {17, 34, kBasisBoth, false, false, false};
-  bench.epochs[1] = {17, 34, kBasisBoth, false, true, false};
-  bench.epochs[2] = {13, 26, kBasisZ, false, true, false};
-  bench.epochs[3] = {11, 12, kBasisBoth, true, false, true};
-  bench.run_epochs = {0, 1, 2, 3};
+  bench.settings = {{17, 34, kBasisBoth, false, false, false},
+                    {17, 34, kBasisBoth, false, true, false},
+                    {13, 26, kBasisZ, false, true, false},
+                    {11, 12, kBasisBoth, true, false, true}};
+  bench.open_rate = 0.02;
+  bench.switch_rate = 0.8;
   bench.streams = 1;
   bench.rounds_per_stream = 220;
   bench.max_run = 120;
@@ -1205,8 +1271,7 @@ int run_large(uint32_t seed) {
 int run_tokens(uint32_t seed) {
   // Every vertex ID once, back to back, in the first MERGE
   Bench bench(seed, "tokens");
-  bench.epochs[0] = {17, 34, kBasisX, false, false, false};
-  bench.run_epochs = {0};
+  bench.settings = {{17, 34, kBasisX, false, false, false}};
   bench.streams = 1;
   bench.rounds_per_stream = 40;
   bench.max_run = 40;
@@ -1218,8 +1283,7 @@ int run_tokens(uint32_t seed) {
 int run_default_period(uint32_t seed) {
   // Round period 575 and four streams at distance 9 with the default window
   Bench bench(seed, "period575");
-  bench.epochs[0] = {9, 18, kBasisBoth, false, false, false};
-  bench.run_epochs = {0};
+  bench.settings = {{9, 18, kBasisBoth, false, false, false}};
   bench.streams = 4;
   bench.round_period = 575;
   bench.notice_rate = 0.02;
@@ -1233,9 +1297,9 @@ int run_default_period(uint32_t seed) {
 int run_mark_with_notice(uint32_t seed) {
   // End marks in the same cycle as a notice of the same stream, and on their own
   Bench bench(seed, "mark_with_notice");
-  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
-  bench.epochs[1] = {7, 8, kBasisX, false, true, false};
-  bench.run_epochs = {0, 1};
+  bench.settings = {{5, 6, kBasisBoth, false, false, false}, {7, 8, kBasisX, false, true, false}};
+  bench.open_rate = 0.02;
+  bench.switch_rate = 0.5;
   bench.streams = 3;
   bench.rounds_per_stream = 120;
   bench.max_run = 30;
@@ -1248,8 +1312,7 @@ int run_long_quiet(uint32_t seed) {
   // No input for 1.1 million cycles between windows, past the range of the
   // decode-length count; the windows after it must report their own length
   Bench bench(seed, "long_quiet");
-  bench.epochs[0] = {3, 2, kBasisX, false, false, false};
-  bench.run_epochs = {0};
+  bench.settings = {{3, 2, kBasisX, false, false, false}};
   bench.streams = 1;
   bench.rounds_per_stream = 30;
   bench.max_run = 10;
@@ -1264,8 +1327,7 @@ int run_long_quiet(uint32_t seed) {
 int run_short_period(uint32_t seed, uint32_t period) {
   // ROUND_PERIOD 1, and 0, which behaves as 1: the round timer ends a round every cycle
   Bench bench(seed, "period" + std::to_string(period));
-  bench.epochs[0] = {5, 6, kBasisBoth, false, false, false};
-  bench.run_epochs = {0};
+  bench.settings = {{5, 6, kBasisBoth, false, false, false}};
   bench.streams = 2;
   bench.round_period = period;
   bench.rounds_per_stream = 40;
@@ -1277,16 +1339,15 @@ int run_short_period(uint32_t seed, uint32_t period) {
 int run_reset(uint32_t seed) {
   // Reset in mid-traffic, then a new run with a notice in the first cycle after reset
   Bench first(seed, "before_reset");
-  first.epochs[0] = {9, 18, kBasisBoth, false, true, false};
-  first.run_epochs = {0};
+  first.settings = {{9, 18, kBasisBoth, false, true, false}, {9, 10, kBasisX, false, true, true}};
+  first.open_rate = 0.05;
   first.streams = 4;
   first.rounds_per_stream = 400;
   first.stop_after = 3000 + (seed % 7) * 701;
   int errors = first.run();
   Bench second(seed + 1, "after_reset", first.dut());
-  second.epochs[0] = {7, 14, kBasisBoth, false, false, false};
-  second.epochs[1] = {9, 4, kBasisX, true, true, false};
-  second.run_epochs = {0, 1};
+  second.settings = {{7, 14, kBasisBoth, false, false, false}, {9, 4, kBasisX, true, true, false}};
+  second.switch_rate = 0.5;
   second.streams = 3;
   second.rounds_per_stream = 100;
   second.notice_first_cycle = true;
@@ -1305,7 +1366,7 @@ int main(int argc, char** argv) {
     errors += run_small(seed, 4);
     errors += run_small(100 + seed, 1);
     errors += run_large(200 + seed);
-    errors += run_inplace(700 + seed, 4);
+    errors += run_epoch_mix(700 + seed, 4);
   }
   errors += run_reset(500);
   errors += run_reset(600);
@@ -1315,6 +1376,8 @@ int main(int argc, char** argv) {
   errors += run_short_period(420, 0);
   errors += run_mark_with_notice(430);
   errors += run_long_quiet(440);
+  errors += run_epoch_mix(450, 1);
+  errors += run_held_output(460);
   if (errors != 0) {
     std::printf("test-wm: FAILED with %d errors\n", errors);
     return 1;

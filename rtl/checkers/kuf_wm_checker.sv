@@ -13,6 +13,7 @@ module kuf_wm_checker #(
     input wire                     rnd_valid,
     input wire [`KUF_STREAM_W-1:0] rnd_stream,
     input wire                     rnd_eor,
+    input wire [ `KUF_EPOCH_W-1:0] rnd_epoch,
     input wire                     eor_mark_valid,
     input wire [`KUF_STREAM_W-1:0] eor_mark_stream,
     input wire                     rel_valid,
@@ -21,10 +22,15 @@ module kuf_wm_checker #(
     input wire                     wb_done,
     input wire [`KUF_STREAM_W-1:0] wb_done_stream,
     input wire [ `KUF_BASIS_W-1:0] wb_done_basis,
+    input wire [  `KUF_EPOCHS-1:0] epoch_in_use,
+    input wire                     sent_valid,
+    input wire [`KUF_STREAM_W-1:0] sent_stream,
+    input wire [   `KUF_SEQ_W-1:0] sent_seq,
     input wire                     desc_valid,
     input wire                     desc_ready,
     input wire [`KUF_STREAM_W-1:0] desc_stream,
     input wire [ `KUF_BASIS_W-1:0] desc_basis,
+    input wire                     desc_last_basis,
     input wire [   `KUF_SEQ_W-1:0] desc_first_seq,
     input wire [ `KUF_LAYER_W-1:0] desc_layers,
     input wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
@@ -48,6 +54,10 @@ module kuf_wm_checker #(
   localparam HOLDOFF = CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH;
   localparam QUIET_CYCLES = (CPL_DEPTH > 2) ? CPL_DEPTH : 2;
   localparam SEQ_W = `KUF_SEQ_W;
+  localparam EPOCHS = `KUF_EPOCHS;
+  // A stream's noticed and unsent rounds fit in half the ring (asserted below)
+  localparam RING_W = SLOT_W + 2;
+  localparam RING = 1 << RING_W;
 
   // Issued toggles and completion history
   int unsigned since_toggle;
@@ -155,7 +165,7 @@ module kuf_wm_checker #(
           committed[desc_stream]   <= committed[desc_stream] + SEQ_W'(desc_commit_layers);
           last_first[desc_stream]  <= desc_first_seq;
           last_layers[desc_stream] <= desc_layers;
-          last_open[desc_stream]   <= (desc_basis == `KUF_BASIS_X);
+          last_open[desc_stream]   <= (desc_basis == `KUF_BASIS_X) && !desc_last_basis;
         end else begin
           last_open[desc_stream] <= 1'b0;
         end
@@ -189,6 +199,94 @@ module kuf_wm_checker #(
   write_back_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wb_done |-> outstanding[done_index]);
 
+  // Last basis: Z alone or after X, and the Z window of both bases repeats the X window
+  desc_z_last_basis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_basis == `KUF_BASIS_Z |-> desc_last_basis);
+
+  desc_second_basis_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_fire && window_repeat |-> desc_last_basis && !window_new);
+
+  desc_open_window_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_fire && last_open[desc_stream] |-> window_repeat);
+
+  // Epoch use: our own count of noticed rounds per epoch, less the sent ones.
+  // A round sent in cycle t leaves the count at the edge after t + 1, so the
+  // count in cycle n is exactly what the window manager must show: notices up
+  // to n - 1 and sent pulses up to n - 2.
+  logic [`KUF_EPOCH_W-1:0] round_epoch[STREAMS][RING];
+  logic [SEQ_W-1:0] sent_next[STREAMS];
+  int unsigned carried[EPOCHS];
+  logic sent_prev_valid;
+  logic [`KUF_EPOCH_W-1:0] sent_prev_epoch;
+  logic [EPOCHS-1:0] use_model;
+
+  always_comb begin
+    for (int e = 0; e < EPOCHS; e++) use_model[e] = carried[e] != 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < EPOCHS; e++) carried[e] <= 0;
+      for (int s = 0; s < STREAMS; s++) sent_next[s] <= '0;
+      sent_prev_valid <= 1'b0;
+    end else begin
+      for (int e = 0; e < EPOCHS; e++) begin
+        carried[e] <= carried[e] + (rnd_valid && rnd_epoch == `KUF_EPOCH_W'(e)) -
+                      (sent_prev_valid && sent_prev_epoch == `KUF_EPOCH_W'(e));
+      end
+      if (rnd_valid) round_epoch[rnd_stream][RING_W'(noticed[rnd_stream])] <= rnd_epoch;
+      sent_prev_valid <= sent_valid;
+      sent_prev_epoch <= round_epoch[sent_stream][RING_W'(sent_seq)];
+      if (sent_valid) sent_next[sent_stream] <= sent_seq + 1;
+    end
+  end
+
+  epoch_held_while_carried :
+  assert property (@(posedge clk) disable iff (!rst_n) (use_model & ~epoch_in_use) == '0);
+
+  epoch_released_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) (epoch_in_use & ~use_model) == '0);
+
+  // No gap at the hand-over from ingest, which covers a round up to its notice
+  logic notice_reg;
+  logic [`KUF_EPOCH_W-1:0] notice_epoch_reg;
+
+  always @(posedge clk) begin
+    notice_reg <= rst_n && rnd_valid;
+    notice_epoch_reg <= rnd_epoch;
+  end
+
+  epoch_notice_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_reg |-> epoch_in_use[notice_epoch_reg]);
+
+  sent_in_round_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> sent_seq == sent_next[sent_stream]);
+
+  sent_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> SEQ_W'(committed[sent_stream] - sent_seq - 1) < {1'b1, {(SEQ_W - 1) {1'b0}}});
+
+  // The window manager tells rounds apart by RING_W bits of their number
+  logic unsent_bounded;
+
+  always_comb begin
+    unsent_bounded = 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (SEQ_W'(noticed[s] - sent_next[s]) >= 2 * SLOTS) unsent_bounded = 1'b0;
+    end
+  end
+
+  unsent_rounds_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) unsent_bounded);
+
+  c_epoch_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(epoch_in_use[0]));
+
   // Handshakes
   desc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,6 +317,7 @@ bind kuf_window_manager kuf_wm_checker #(
     .rnd_valid         (rnd_valid),
     .rnd_stream        (rnd_stream),
     .rnd_eor           (rnd_eor),
+    .rnd_epoch         (rnd_epoch),
     .eor_mark_valid    (eor_mark_valid),
     .eor_mark_stream   (eor_mark_stream),
     .rel_valid         (rel_valid),
@@ -227,10 +326,15 @@ bind kuf_window_manager kuf_wm_checker #(
     .wb_done           (wb_done),
     .wb_done_stream    (wb_done_stream),
     .wb_done_basis     (wb_done_basis),
+    .epoch_in_use      (epoch_in_use),
+    .sent_valid        (sent_valid),
+    .sent_stream       (sent_stream),
+    .sent_seq          (sent_seq),
     .desc_valid        (desc_valid),
     .desc_ready        (desc_ready),
     .desc_stream       (desc_stream),
     .desc_basis        (desc_basis),
+    .desc_last_basis   (desc_last_basis),
     .desc_first_seq    (desc_first_seq),
     .desc_layers       (desc_layers),
     .desc_commit_layers(desc_commit_layers),
