@@ -173,6 +173,7 @@ module kuf_top #(
   wire                                           desc_ready;
   wire [                      `KUF_STREAM_W-1:0] desc_stream;
   wire [                       `KUF_BASIS_W-1:0] desc_basis;
+  wire                                           desc_last_basis;
   wire [                         `KUF_SEQ_W-1:0] desc_first_seq;
   wire [                       `KUF_LAYER_W-1:0] desc_layers;
   wire [                       `KUF_LAYER_W-1:0] desc_commit_layers;
@@ -186,6 +187,7 @@ module kuf_top #(
   wire                                           rec_ready;
   wire [                      `KUF_STREAM_W-1:0] rec_stream;
   wire                                           rec_basis;
+  wire                                           rec_last_basis;
   wire [                         `KUF_SEQ_W-1:0] rec_seq;
   wire                                           rec_logical;
   wire [                        `KUF_DIST_W-1:0] rec_distance;
@@ -198,6 +200,11 @@ module kuf_top #(
   wire [                   `KUF_AXIL_DATA_W-1:0] frame_rd_data;
   wire [                     2*`KUF_STREAMS-1:0] observables;
   wire                                           commit_busy;
+
+  // Last records sent, which end the use of a round's epoch
+  wire                                           sent_valid;
+  wire [                      `KUF_STREAM_W-1:0] sent_stream;
+  wire [                         `KUF_SEQ_W-1:0] sent_seq;
 
   // Busy while a round is buffered or a window is committed or sent
   wire                                           busy;
@@ -351,6 +358,9 @@ module kuf_top #(
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
       .epoch_in_use      (epoch_in_use),
+      .sent_valid        (sent_valid),
+      .sent_stream       (sent_stream),
+      .sent_seq          (sent_seq),
       .round_period      (round_period),
       .newest_window     (newest_window),
       .stagger_k         (stagger_k),
@@ -364,6 +374,7 @@ module kuf_top #(
       .desc_ready        (desc_ready),
       .desc_stream       (desc_stream),
       .desc_basis        (desc_basis),
+      .desc_last_basis   (desc_last_basis),
       .desc_first_seq    (desc_first_seq),
       .desc_layers       (desc_layers),
       .desc_commit_layers(desc_commit_layers),
@@ -485,6 +496,7 @@ module kuf_top #(
       .desc_ready        (desc_ready),
       .desc_stream       (desc_stream),
       .desc_basis        (desc_basis),
+      .desc_last_basis   (desc_last_basis),
       .desc_first_seq    (desc_first_seq),
       .desc_layers       (desc_layers),
       .desc_commit_layers(desc_commit_layers),
@@ -510,6 +522,7 @@ module kuf_top #(
       .rec_ready         (rec_ready),
       .rec_stream        (rec_stream),
       .rec_basis         (rec_basis),
+      .rec_last_basis    (rec_last_basis),
       .rec_seq           (rec_seq),
       .rec_logical       (rec_logical),
       .rec_distance      (rec_distance),
@@ -528,24 +541,28 @@ module kuf_top #(
   kuf_output #(
       .MAX_DISTANCE(MAX_DISTANCE)
   ) u_output (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec_valid    (rec_valid),
-      .rec_ready    (rec_ready),
-      .rec_stream   (rec_stream),
-      .rec_basis    (rec_basis),
-      .rec_seq      (rec_seq),
-      .rec_logical  (rec_logical),
-      .rec_distance (rec_distance),
-      .rec_mask     (rec_mask),
-      .rec_flip     (rec_flip),
-      .rec_obs      (rec_obs),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_valid     (rec_valid),
+      .rec_ready     (rec_ready),
+      .rec_stream    (rec_stream),
+      .rec_basis     (rec_basis),
+      .rec_last_basis(rec_last_basis),
+      .rec_seq       (rec_seq),
+      .rec_logical   (rec_logical),
+      .rec_distance  (rec_distance),
+      .rec_mask      (rec_mask),
+      .rec_flip      (rec_flip),
+      .rec_obs       (rec_obs),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser),
+      .sent_valid    (sent_valid),
+      .sent_stream   (sent_stream),
+      .sent_seq      (sent_seq)
   );
 
 endmodule
