@@ -568,8 +568,8 @@ models of the buffer, the array, the peeling engine and the commit unit.
 The buffer must answer every descriptor with exactly one ``wb_done``,
 including final windows and empty masks, because the next LOAD of that
 stream and basis waits for it. The first window of a run uses the stagger of
-its first round, capped at ``W/2 - 1`` when the window size became smaller in
-place.
+its first round, which was computed with the window size of that round's
+epoch, so it is always below ``W/2``.
 
 Syndrome buffer
 ---------------
@@ -818,6 +818,7 @@ the kept spatial edges on the support counted while the edges arrive.
    desc_first_seq, SEQ_W, sequence number of layer 0
    "desc_layers, desc_commit_layers", LAYER_W, layers of the window and of its commit region
    "desc_final, desc_first_of_run, desc_logical", 1, closed window, first window of a run, logical-flips output
+   desc_last_basis, 1, "the window's last basis (Z with basis both), passed to every record as ``rec_last_basis``"
    desc_distance, DIST_W, distance
    "edge_valid, edge_ready, edge_end", 1, edge handshake; an end beat closes the window and carries no edge
    "edge_layer, edge_tile, edge_port", "LAYER_W, TILE_W, 3", vertex and port of the edge
