@@ -122,6 +122,11 @@ struct Scenario {
   int switch_every = 0;
   Format switch_to;
   double p_epoch_busy = 0.0;
+  // Register block writes taking effect in random cycles: a set without a
+  // format change, a format change, or the newest set (a cancel)
+  double p_set = 0.0;
+  double p_format_set = 0.0;  // share of p_set
+  double p_cancel = 0.0;      // share of p_set
   bool measure_rate = false;
 };
 
@@ -136,12 +141,14 @@ class Bench {
   Scenario sc_;
   std::mt19937 rng_;
 
-  // Register block stand-in
+  // Register block stand-in, with the window manager's share of epoch use
   Format active_;
   int epoch_ = 0;
   bool pend_valid_ = false;
+  bool pend_format_ = false;
   Format pending_;
   bool epoch_free_ = true;
+  uint32_t wm_use_ = 0;
 
   // Model
   std::array<StreamModel, kStreams> streams_;
@@ -166,6 +173,14 @@ class Bench {
   int outcomes_[3] = {0, 0, 0};
   int marks_ = 0;
   int switches_ = 0;
+  int format_opens_ = 0;
+  int in_place_opens_ = 0;
+  int in_place_opens_runs_open_ = 0;
+  int sets_refused_ = 0;
+  int cancels_ = 0;
+  int sets_mid_packet_ = 0;
+  int sets_at_first_beat_ = 0;
+  bool first_beat_now_ = false;
   int pending_beats_ = 0;
   int next_switch_ = 0;
   uint64_t busy_cycles_ = 0;
@@ -203,7 +218,12 @@ class Bench {
   void drive();
   void observe();
   Packet make_packet();
-  void first_beat_format(Format& format, int& epoch, bool& switching, bool& blocked) const;
+  void first_beat_format(Format& format, int& epoch, bool& opening, bool& blocked) const;
+  int next_entry() const { return (epoch_ + 1) % 4; }
+  void set_wm_next(bool busy);
+  void update_epoch_free();
+  void offer_set(const Format& f, uint32_t in_use);
+  void register_write();
   void decide(bool final_round, int stream, bool length_ok);
   std::vector<std::pair<int, Row>> build_rows(int stream, int slot, const Packet& p,
                                               const Format& f);
@@ -225,26 +245,82 @@ void Bench::reset_model() {
   active_ = sc_.format;
   epoch_ = 0;
   pend_valid_ = false;
+  pend_format_ = false;
+  wm_use_ = 0;
   have_packet_ = false;
   tvalid_ = false;
 }
 
-// Format of a packet whose first beat is taken now
-void Bench::first_beat_format(Format& format, int& epoch, bool& switching, bool& blocked) const {
+// Format and epoch of a packet whose first beat is taken now. A set without
+// a format change opens at once, a format change at the switch.
+void Bench::first_beat_format(Format& format, int& epoch, bool& opening, bool& blocked) const {
   bool all_closed = true;
   for (const auto& s : streams_) all_closed = all_closed && !s.run_open;
-  switching = pend_valid_ && all_closed && epoch_free_;
-  blocked = pend_valid_ && all_closed && !epoch_free_;
+  bool switching = pend_valid_ && pend_format_ && all_closed && epoch_free_;
+  blocked = pend_valid_ && pend_format_ && all_closed && !epoch_free_;
+  opening = switching || (pend_valid_ && !pend_format_);
   format = switching ? pending_ : active_;
-  epoch = switching ? (epoch_ + 1) % 4 : epoch_;
+  epoch = opening ? (epoch_ + 1) % 4 : epoch_;
+}
+
+void Bench::set_wm_next(bool busy) {
+  if (busy) wm_use_ |= 1u << next_entry();
+  else wm_use_ &= ~(1u << next_entry());
+}
+
+// epoch_free as the top forms it from both shares. The entry after the newest
+// never becomes used while a set without a format change waits for it.
+void Bench::update_epoch_free() {
+  if (pend_valid_ && !pend_format_) wm_use_ &= ~(1u << next_entry());
+  uint32_t use = wm_use_ | top_->ingest_epoch_use;
+  epoch_free_ = !((use >> next_entry()) & 1u);
+}
+
+// A valid set from the register block: one without a format change is
+// refused while the entry after the newest is in use
+void Bench::offer_set(const Format& f, uint32_t in_use) {
+  if (f == active_) {
+    if ((in_use >> next_entry()) & 1u) {
+      sets_refused_++;
+      return;
+    }
+    pend_format_ = false;
+  } else {
+    pend_format_ = true;
+  }
+  pend_valid_ = true;
+  pending_ = f;
+}
+
+// A write that takes effect in this cycle: the beat of this cycle has seen the
+// old pending set, and the write is checked against the epoch now newest.
+void Bench::register_write() {
+  if (sc_.p_set == 0.0 || packets_started_ >= sc_.packets || uniform() >= sc_.p_set) return;
+  if (first_beat_now_) sets_at_first_beat_++;
+  else if (have_packet_ && beat_index_ > 0) sets_mid_packet_++;
+  double kind = uniform();
+  if (kind < sc_.p_cancel) {
+    pend_valid_ = false;
+    cancels_++;
+  } else if (kind < sc_.p_cancel + sc_.p_format_set) {
+    Format f = active_;
+    while (f == active_) {
+      f.distance = 3 + 2 * pick(8);
+      f.erasure = pick(2);
+      f.streams = f.distance > 9 ? 0 : pick(4);
+    }
+    offer_set(f, wm_use_ | top_->ingest_epoch_use);
+  } else {
+    offer_set(active_, wm_use_ | top_->ingest_epoch_use);
+  }
 }
 
 Packet Bench::make_packet() {
   Packet p;
   Format f;
   int epoch;
-  bool switching, blocked;
-  first_beat_format(f, epoch, switching, blocked);
+  bool opening, blocked;
+  first_beat_format(f, epoch, opening, blocked);
   if (blocked) {
     // The packet is built for the format it will meet once the epoch frees.
     f = pending_;
@@ -253,8 +329,9 @@ Packet Bench::make_packet() {
   int count = f.streams + 1;
   std::vector<int> candidates;
   for (int s = 0; s < count; ++s) {
-    // While a set waits, closed streams stay quiet so that the switch can come.
-    if (pend_valid_ && !streams_[s].run_open) {
+    // While a format change waits, closed streams stay quiet so that the
+    // switch can come.
+    if (pend_valid_ && pend_format_ && !streams_[s].run_open) {
       bool any_open = false;
       for (const auto& m : streams_) any_open = any_open || m.run_open;
       if (any_open) continue;
@@ -263,7 +340,7 @@ Packet Bench::make_packet() {
   }
   p.stream = candidates[pick(candidates.size())];
   if (count < kStreams && uniform() < sc_.p_bad_stream) p.stream = count + pick(kStreams - count);
-  p.final_round = uniform() < (pend_valid_ ? sc_.p_final_pending : sc_.p_final);
+  p.final_round = uniform() < (pend_valid_ && pend_format_ ? sc_.p_final_pending : sc_.p_final);
 
   int d = f.distance;
   int sb = section_bits(d);
@@ -299,6 +376,28 @@ Packet Bench::make_packet() {
     // Up to eight extra words, past the range of the beat counter at distance 17
     int extra = 1 + pick(8);
     for (int i = 0; i < extra; ++i) p.words.push_back(rng_());
+  }
+  return p;
+}
+
+// Section bits of a packet as read under format f, which can differ from the
+// format the packet was built for when a set changes before its first beat
+Packet reframe(const Packet& built, const Format& f) {
+  Packet p = built;
+  int d = f.distance;
+  int sb = section_bits(d);
+  int sw = section_words(d);
+  auto bit = [&](int base, int k) -> uint8_t { return (p.words[base + k / 64] >> (k % 64)) & 1; };
+  p.x.assign(sb, 0);
+  p.z.assign(sb, 0);
+  for (int k = 0; k < sb; ++k) {
+    p.x[k] = bit(0, k);
+    p.z[k] = bit(sw, k);
+  }
+  p.e.clear();
+  if (f.erasure) {
+    p.e.resize(d * d);
+    for (int k = 0; k < d * d; ++k) p.e[k] = bit(2 * sw, k);
   }
   return p;
 }
@@ -375,19 +474,20 @@ void Bench::decide(bool final_round, int stream, bool length_ok) {
     outcomes_[0]++;
   }
   if (!framing && !overflow) {
+    const Packet seen = reframe(packet_, f);
     Notice n;
     n.stream = stream;
     n.eor = final_round;
     n.epoch = beat_epoch_;
     n.slot = s.wptr;
     n.large = is_large(f.distance);
-    n.rows = build_rows(stream, s.wptr, packet_, f);
+    n.rows = build_rows(stream, s.wptr, seen, f);
     expected_notices_.push_back(n);
     s.wptr = (s.wptr + 1) % kSlots;
     s.used++;
     s.seq++;
-    s.ref_x = packet_.x;
-    s.ref_z = packet_.z;
+    s.ref_x = seen.x;
+    s.ref_z = seen.z;
     s.ref_valid = !final_round;
     s.run_open = !final_round;
   } else if (final_round && stream_ok) {
@@ -445,10 +545,9 @@ void Bench::plan_write_back() {
 void Bench::drive() {
   // Input stream
   if (!have_packet_ && packets_started_ < sc_.packets) {
-    if (sc_.switch_at_packet == packets_started_ && !pend_valid_) {
-      pend_valid_ = true;
-      pending_ = sc_.switch_to;
-    }
+    update_epoch_free();
+    uint32_t in_use = wm_use_ | top_->ingest_epoch_use;
+    if (sc_.switch_at_packet == packets_started_ && !pend_valid_) offer_set(sc_.switch_to, in_use);
     if (sc_.switch_every > 0 && packets_started_ >= next_switch_ && !pend_valid_) {
       // A new set replaces any earlier one; every format is picked at random.
       next_switch_ = packets_started_ + sc_.switch_every;
@@ -456,13 +555,13 @@ void Bench::drive() {
       f.distance = 3 + 2 * pick(8);
       f.erasure = pick(2);
       f.streams = f.distance > 9 ? 0 : pick(4);
-      pend_valid_ = true;
-      pending_ = f;
+      offer_set(f, in_use);
     }
     if (!sc_.measure_rate && uniform() < sc_.p_gap) {
       tvalid_ = false;
     } else {
-      epoch_free_ = !(uniform() < sc_.p_epoch_busy);
+      set_wm_next(uniform() < sc_.p_epoch_busy);
+      update_epoch_free();
       packet_ = make_packet();
       have_packet_ = true;
       beat_index_ = 0;
@@ -479,8 +578,9 @@ void Bench::drive() {
   }
   // A blocked first beat keeps asking for a free epoch.
   if (have_packet_ && beat_index_ == 0 && pend_valid_ && sc_.p_epoch_busy > 0.0 && !epoch_free_) {
-    epoch_free_ = !(uniform() < 0.9);
+    set_wm_next(uniform() < 0.9);
   }
+  update_epoch_free();
   top_->s_axis_tvalid = tvalid_;
   if (have_packet_) {
     top_->s_axis_tdata = packet_.words[beat_index_];
@@ -502,6 +602,7 @@ void Bench::drive() {
   top_->fmt_streams = active_.streams;
   top_->fmt_epoch = epoch_;
   top_->pend_valid = pend_valid_;
+  top_->pend_format = pend_format_;
   top_->pend_distance = pending_.distance;
   top_->pend_erasure = pending_.erasure;
   top_->pend_streams = pending_.streams;
@@ -537,6 +638,17 @@ void Bench::drive() {
 }
 
 void Bench::observe() {
+  // Epochs inside ingest: the packet after its first beat, and every round up
+  // to and including the cycle of its notice
+  uint32_t use = 0;
+  if (have_packet_ && beat_index_ > 0) use |= 1u << beat_epoch_;
+  for (const Notice& n : expected_notices_) {
+    if (!n.mark) use |= 1u << n.epoch;
+  }
+  CHECK(top_->ingest_epoch_use == use, "ingest_epoch_use 0x%x, expected 0x%x",
+        top_->ingest_epoch_use, use);
+  first_beat_now_ = false;
+
   // Pulses and notices from earlier cycles
   if (top_->drop_overflow || top_->drop_framing) {
     CHECK(!(top_->drop_overflow && top_->drop_framing), "two drop pulses at once");
@@ -641,25 +753,34 @@ void Bench::observe() {
 
   // Handshakes at the coming edge
   bool beat = top_->s_axis_tvalid && top_->s_axis_tready;
-  CHECK(!(top_->fmt_switch && !beat), "fmt_switch without a beat");
+  CHECK(!(top_->epoch_open && !beat), "epoch_open without a beat");
   if (tvalid_ && have_packet_ && beat_index_ == 0) {
     Format f;
     int epoch;
-    bool switching, blocked;
-    first_beat_format(f, epoch, switching, blocked);
+    bool opening, blocked;
+    first_beat_format(f, epoch, opening, blocked);
     if (blocked) CHECK(!top_->s_axis_tready, "first beat taken while the next epoch is busy");
   }
   if (beat) {
     CHECK(have_packet_, "beat taken with no packet");
     if (beat_index_ == 0) {
-      bool switching, blocked;
-      first_beat_format(beat_format_, beat_epoch_, switching, blocked);
+      bool opening, blocked;
+      first_beat_format(beat_format_, beat_epoch_, opening, blocked);
+      first_beat_now_ = true;
       CHECK(!blocked, "beat taken while blocked");
-      CHECK(top_->fmt_switch == switching, "fmt_switch %d, expected %d", top_->fmt_switch,
-            switching);
-      if (pend_valid_ && !switching) pending_beats_++;
+      CHECK(top_->epoch_open == opening, "epoch_open %d, expected %d (pending %d, format %d)",
+            top_->epoch_open, opening, pend_valid_, pend_format_);
+      if (pend_valid_ && !opening) pending_beats_++;
+      if (opening && !pend_format_) {
+        in_place_opens_++;
+        bool any_open = false;
+        for (const auto& m : streams_) any_open = any_open || m.run_open;
+        if (any_open) in_place_opens_runs_open_++;
+      } else if (opening) {
+        format_opens_++;
+      }
     } else {
-      CHECK(!top_->fmt_switch, "fmt_switch on a later beat");
+      CHECK(!top_->epoch_open, "epoch_open on a later beat");
     }
     bool last = top_->s_axis_tlast;
     if (last) {
@@ -672,7 +793,7 @@ void Bench::observe() {
     }
     tvalid_ = false;
   }
-  if (top_->fmt_switch) {
+  if (top_->epoch_open) {
     switches_++;
   }
 
@@ -700,11 +821,12 @@ void Bench::tick() {
   top_->eval();
   if (top_->rst_n) {
     observe();
-    if (top_->fmt_switch) {
+    if (top_->epoch_open) {
       active_ = pending_;
       epoch_ = (epoch_ + 1) % 4;
       pend_valid_ = false;
     }
+    register_write();
   }
   top_->clk = 1;
   top_->eval();
@@ -790,7 +912,18 @@ int Bench::run() {
     CHECK(per_packet <= bound, "input rate %.2f cycles per round, bound %.1f", per_packet, bound);
   }
   if (sc_.reset_at_packet >= 0) CHECK(reset_done_, "reset was never applied");
-  if (sc_.switch_every > 0) CHECK(switches_ >= 8, "only %d format switches", switches_);
+  if (sc_.switch_every > 0) CHECK(switches_ >= 8, "only %d epoch openings", switches_);
+  if (sc_.p_set > 0.0) {
+    CHECK(in_place_opens_ >= 10 && in_place_opens_runs_open_ > 0,
+          "%d openings without a format change, %d of them with a run open", in_place_opens_,
+          in_place_opens_runs_open_);
+    CHECK(sets_mid_packet_ > 0 && sets_at_first_beat_ > 0,
+          "%d sets written mid-packet and %d in a first-beat cycle", sets_mid_packet_,
+          sets_at_first_beat_);
+    if (sc_.p_cancel > 0.0) CHECK(cancels_ > 0, "no cancel");
+    if (sc_.p_format_set > 0.0) CHECK(format_opens_ > 0, "no format switch");
+    if (sc_.p_epoch_busy > 0.0) CHECK(sets_refused_ > 0, "no set refused for a used entry");
+  }
   if (sc_.switch_at_packet >= 0) {
     CHECK(switches_ >= 1, "format switch never happened");
     CHECK(pending_beats_ >= 5, "only %d packets started while a set was pending", pending_beats_);
@@ -803,10 +936,15 @@ int Bench::run() {
   if (wb_done_count_ > 0)
     std::printf("  %s: write-back at most %d cycles from request to done\n", sc_.name.c_str(),
                 wb_latency_max_);
-  std::printf("  %s: %d packets, %d accepted, %d overflow, %d framing, %d marks, %d switches, "
-              "%d write-backs, %llu cycles\n",
+  std::printf("  %s: %d packets, %d accepted, %d overflow, %d framing, %d marks, %d write-backs, "
+              "%llu cycles\n",
               sc_.name.c_str(), packets_done_, outcomes_[0], outcomes_[1], outcomes_[2], marks_,
-              switches_, wb_done_count_, (unsigned long long)(cycle - start));
+              wb_done_count_, (unsigned long long)(cycle - start));
+  if (switches_ || sets_refused_ || cancels_)
+    std::printf("  %s: %d openings (%d in place, %d of them with a run open, %d format), "
+                "%d sets refused, %d cancels, %d sets mid-packet, %d in a first-beat cycle\n",
+                sc_.name.c_str(), switches_, in_place_opens_, in_place_opens_runs_open_,
+                format_opens_, sets_refused_, cancels_, sets_mid_packet_, sets_at_first_beat_);
   return failures;
 }
 
@@ -958,6 +1096,44 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.p_gap = 0.0;
     s.p_final = 0.0;
     s.p_release = 1.0;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "sets without a format change";
+    s.format = Format{9, false, 3};
+    s.packets = 600;
+    s.p_final = 0.05;
+    s.p_set = 0.05;
+    s.p_cancel = 0.2;
+    s.p_epoch_busy = 0.3;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "sets without a format change d17 back to back";
+    s.format = Format{17, false, 0};
+    s.packets = 300;
+    s.p_final = 0.02;
+    s.p_gap = 0.0;
+    s.p_release = 1.0;
+    s.p_set = 0.1;
+    s.p_cancel = 0.1;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "mixed sets";
+    s.format = Format{7, true, 3};
+    s.packets = 800;
+    s.p_final = 0.15;
+    s.p_final_pending = 0.3;
+    s.p_set = 0.02;
+    s.p_format_set = 0.3;
+    s.p_cancel = 0.1;
+    s.p_epoch_busy = 0.2;
+    s.p_short = 0.02;
+    s.p_bad_stream = 0.02;
     add(s);
   }
   for (int d : {3, 9, 17}) {

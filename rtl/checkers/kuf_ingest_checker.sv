@@ -16,7 +16,12 @@ module kuf_ingest_checker #(
     input logic                                        s_axis_tlast,
     input logic [                   `KUF_STREAM_W-1:0] s_axis_tid,
     input logic [                 `KUF_IN_TUSER_W-1:0] s_axis_tuser,
-    input logic                                        fmt_switch,
+    input logic                                        epoch_open,
+    input logic                                        pend_valid,
+    input logic                                        pend_format,
+    input logic                                        epoch_free,
+    input logic [                    `KUF_EPOCH_W-1:0] fmt_epoch,
+    input logic [                     `KUF_EPOCHS-1:0] ingest_epoch_use,
     input logic                                        bw_valid,
     input logic [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
     input logic [                 `KUF_BUF_DATA_W-1:0] bw_data,
@@ -27,6 +32,8 @@ module kuf_ingest_checker #(
     input logic                                        drop_framing,
 
     input logic                           first_beat,
+    input logic [       `KUF_EPOCH_W-1:0] pkt_epoch_reg,
+    input logic [       `KUF_STREAMS-1:0] run_open_reg,
     input logic                           accept,
     input logic                           overflow,
     input logic                           framing,
@@ -64,9 +71,42 @@ module kuf_ingest_checker #(
   a_notice_or_mark :
   assert property (@(posedge clk) disable iff (!rst_n) !(rnd_valid && eor_mark_valid));
 
-  a_switch_first_beat :
+  // Epoch openings: only at an accepted first beat with a set pending, and
+  // with or without a format change into an entry that no round carries
+  a_open_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_switch |-> s_axis_tvalid && s_axis_tready && first_beat);
+      epoch_open |-> s_axis_tvalid && s_axis_tready && first_beat && pend_valid);
+
+  a_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_open |-> epoch_free && !ingest_epoch_use[fmt_epoch+`KUF_EPOCH_W'(1)]);
+
+  a_open_format_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_open && pend_format |-> run_open_reg == '0);
+
+  // A set without a format change opens at the next accepted first beat and
+  // holds no packet: only a full holding stage stops such a beat.
+  a_in_place_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && first_beat && pend_valid && !pend_format |-> epoch_open);
+
+  a_in_place_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready && first_beat && pend_valid && !pend_format |->
+      hold_full_reg && !transfer);
+
+  // Every packet carries the epoch current at its first beat
+  a_packet_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && first_beat |=>
+      pkt_epoch_reg == $past(
+      fmt_epoch + `KUF_EPOCH_W'(epoch_open)
+  ));
+
+  a_packet_epoch_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_beat |-> ingest_epoch_use[pkt_epoch_reg]);
 
   // Slot accounting: never more rounds than slots
   genvar stream;
@@ -122,33 +162,40 @@ bind kuf_ingest kuf_ingest_checker #(
     .USED_W      (USED_W),
     .SLOT_INDEX_W(SLOT_INDEX_W)
 ) u_ingest_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axis_tdata   (s_axis_tdata),
-    .s_axis_tvalid  (s_axis_tvalid),
-    .s_axis_tready  (s_axis_tready),
-    .s_axis_tlast   (s_axis_tlast),
-    .s_axis_tid     (s_axis_tid),
-    .s_axis_tuser   (s_axis_tuser),
-    .fmt_switch     (fmt_switch),
-    .bw_valid       (bw_valid),
-    .bw_addr        (bw_addr),
-    .bw_data        (bw_data),
-    .bw_ready       (bw_ready),
-    .rnd_valid      (rnd_valid),
-    .eor_mark_valid (eor_mark_valid),
-    .drop_overflow  (drop_overflow),
-    .drop_framing   (drop_framing),
-    .first_beat     (first_beat),
-    .accept         (accept),
-    .overflow       (overflow),
-    .framing        (framing),
-    .beat_stream    (beat_stream),
-    .used_reg       (used_reg),
-    .hold_full_reg  (hold_full_reg),
-    .transfer       (transfer),
-    .write_full_reg (write_full_reg),
-    .write_round_reg(write_round_reg),
-    .write_large_reg(write_large_reg),
-    .write_finish   (write_finish)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axis_tdata    (s_axis_tdata),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .s_axis_tlast    (s_axis_tlast),
+    .s_axis_tid      (s_axis_tid),
+    .s_axis_tuser    (s_axis_tuser),
+    .epoch_open      (epoch_open),
+    .pend_valid      (pend_valid),
+    .pend_format     (pend_format),
+    .epoch_free      (epoch_free),
+    .fmt_epoch       (fmt_epoch),
+    .ingest_epoch_use(ingest_epoch_use),
+    .bw_valid        (bw_valid),
+    .bw_addr         (bw_addr),
+    .bw_data         (bw_data),
+    .bw_ready        (bw_ready),
+    .rnd_valid       (rnd_valid),
+    .eor_mark_valid  (eor_mark_valid),
+    .drop_overflow   (drop_overflow),
+    .drop_framing    (drop_framing),
+    .first_beat      (first_beat),
+    .pkt_epoch_reg   (pkt_epoch_reg),
+    .run_open_reg    (run_open_reg),
+    .accept          (accept),
+    .overflow        (overflow),
+    .framing         (framing),
+    .beat_stream     (beat_stream),
+    .used_reg        (used_reg),
+    .hold_full_reg   (hold_full_reg),
+    .transfer        (transfer),
+    .write_full_reg  (write_full_reg),
+    .write_round_reg (write_round_reg),
+    .write_large_reg (write_large_reg),
+    .write_finish    (write_finish)
 );

@@ -5,6 +5,8 @@
 // mark of a dropped final packet, then waits in the holding stage until the
 // row writer is free. The hand-over to the writer forms the detection events
 // by XOR with the stream's reference, so references and marks stay in order.
+// A pending set opens its epoch at an accepted first beat, at once without a
+// format change and at the format switch otherwise.
 
 `include "kuf_defs.vh"
 
@@ -27,11 +29,13 @@ module kuf_ingest #(
     input  wire [`KUF_STREAM_W-1:0] fmt_streams,
     input  wire [ `KUF_EPOCH_W-1:0] fmt_epoch,
     input  wire                     pend_valid,
+    input  wire                     pend_format,
     input  wire [  `KUF_DIST_W-1:0] pend_distance,
     input  wire                     pend_erasure,
     input  wire [`KUF_STREAM_W-1:0] pend_streams,
     input  wire                     epoch_free,
-    output wire                     fmt_switch,
+    output wire                     epoch_open,
+    output wire [  `KUF_EPOCHS-1:0] ingest_epoch_use,
 
     output wire                                        bw_valid,
     output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] bw_addr,
@@ -134,8 +138,10 @@ module kuf_ingest #(
   // Format selection at the first beat
   wire                                    beat;
   wire                                    first_beat;
+  wire                                    runs_closed;
   wire                                    switch_now;
   wire                                    switch_blocked;
+  wire                                    open_now;
   wire                                    pipeline_idle;
   wire [                 `KUF_DIST_W-1:0] beat_distance;
   wire                                    beat_erasure;
@@ -151,18 +157,22 @@ module kuf_ingest #(
 
   assign beat = s_axis_tvalid && s_axis_tready;
   assign first_beat = (beat_reg == {BEAT_W{1'b0}});
-  // A switch also waits for rounds still inside ingest, so that every round of
-  // the epoch being reused has reached the window manager before the switch.
+  // A format switch also waits for rounds still inside ingest, so that every
+  // round of the epoch being reused has reached the window manager before it.
+  // A set without a format change opens at any first beat and never waits,
+  // because the register block accepts it only while the next entry is free.
   assign pipeline_idle = !hold_full_reg && !write_full_reg && !rnd_valid_reg && !mark_valid_reg;
-  assign switch_now = pend_valid && !(|run_open_reg) && epoch_free && pipeline_idle;
-  assign switch_blocked = pend_valid && !(|run_open_reg) && !(epoch_free && pipeline_idle);
-  assign fmt_switch = beat && first_beat && switch_now;
+  assign runs_closed = !(|run_open_reg);
+  assign switch_now = pend_valid && pend_format && runs_closed && epoch_free && pipeline_idle;
+  assign switch_blocked = pend_valid && pend_format && runs_closed && !(epoch_free && pipeline_idle);
+  assign open_now = (pend_valid && !pend_format) || switch_now;
+  assign epoch_open = beat && first_beat && open_now;
 
   assign beat_distance = !first_beat ? pkt_distance_reg : switch_now ? pend_distance : fmt_distance;
   assign beat_erasure = !first_beat ? pkt_erasure_reg : switch_now ? pend_erasure : fmt_erasure;
   assign beat_streams = !first_beat ? pkt_streams_reg : switch_now ? pend_streams : fmt_streams;
   assign beat_epoch = !first_beat ? pkt_epoch_reg :
-      switch_now ? fmt_epoch + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1} : fmt_epoch;
+      open_now ? fmt_epoch + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1} : fmt_epoch;
   assign beat_stream = first_beat ? s_axis_tid : pkt_stream_reg;
 
   // Section lengths in words
@@ -586,6 +596,19 @@ module kuf_ingest #(
       drop_framing_reg  <= framing;
     end
   end
+
+  // Epochs of rounds inside ingest, from the cycle after the first beat up to
+  // the round notice, or up to the TLAST beat of a dropped packet
+  genvar epoch;
+  generate
+    for (epoch = 0; epoch < `KUF_EPOCHS; epoch = epoch + 1) begin : g_epoch_use
+      localparam [`KUF_EPOCH_W-1:0] ID = epoch;
+      assign ingest_epoch_use[epoch] = (!first_beat && (pkt_epoch_reg == ID)) ||
+          (hold_full_reg && hold_round_reg && (hold_epoch_reg == ID)) ||
+          (write_full_reg && write_round_reg && (write_epoch_reg == ID)) ||
+          (rnd_valid_reg && (rnd_epoch_reg == ID));
+    end
+  endgenerate
 
   assign rnd_valid = rnd_valid_reg;
   assign rnd_stream = rnd_stream_reg;

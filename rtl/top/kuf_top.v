@@ -77,6 +77,8 @@ module kuf_top #(
   wire                                           epoch_erasure;
   wire                                           epoch_logical;
   wire [                        `KUF_EPOCHS-1:0] epoch_in_use;
+  wire [                        `KUF_EPOCHS-1:0] ingest_epoch_use;
+  wire [                        `KUF_EPOCHS-1:0] wm_epoch_use;
 
   // Buffer ports
   wire                                           br_valid;
@@ -206,61 +208,66 @@ module kuf_top #(
   wire [                      `KUF_STREAM_W-1:0] sent_stream;
   wire [                         `KUF_SEQ_W-1:0] sent_seq;
 
-  // Busy while a round is buffered or a window is committed or sent
+  // An epoch is in use from a round's first beat in ingest until its last
+  // record is sent, and busy also covers the commit unit and the output
   wire                                           busy;
 
+  assign epoch_in_use = ingest_epoch_use | wm_epoch_use;
   assign busy = (|epoch_in_use) || commit_busy || m_axis_tvalid;
 
-  // Syndrome ingest and buffer
+  // Syndrome ingest and buffer. Every set the register block pends is a
+  // format change.
   kuf_ingest_path #(
       .MAX_DISTANCE(MAX_DISTANCE),
       .MAX_WINDOW  (MAX_WINDOW)
   ) u_ingest_path (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tlast   (s_axis_tlast),
-      .s_axis_tid     (s_axis_tid),
-      .s_axis_tuser   (s_axis_tuser),
-      .fmt_distance   (fmt_distance),
-      .fmt_erasure    (fmt_erasure),
-      .fmt_streams    (fmt_streams),
-      .fmt_epoch      (fmt_epoch),
-      .pend_valid     (pend_valid),
-      .pend_distance  (pend_distance),
-      .pend_erasure   (pend_erasure),
-      .pend_streams   (pend_streams),
-      .epoch_free     (epoch_free),
-      .fmt_switch     (fmt_switch),
-      .rnd_valid      (rnd_valid),
-      .rnd_stream     (rnd_stream),
-      .rnd_eor        (rnd_eor),
-      .rnd_epoch      (rnd_epoch),
-      .eor_mark_valid (eor_mark_valid),
-      .eor_mark_stream(eor_mark_stream),
-      .rel_valid      (rel_valid),
-      .rel_stream     (rel_stream),
-      .rel_count      (rel_count),
-      .drop_overflow  (drop_overflow),
-      .drop_framing   (drop_framing),
-      .br_valid       (br_valid),
-      .br_addr        (br_addr),
-      .br_ready       (br_ready),
-      .br_rdata_valid (br_rdata_valid),
-      .br_rdata       (br_rdata),
-      .wb_valid       (wb_valid),
-      .wb_ready       (wb_ready),
-      .wb_stream      (wb_stream),
-      .wb_slot        (wb_slot),
-      .wb_basis       (wb_basis),
-      .wb_large       (wb_large),
-      .wb_none        (wb_none),
-      .wb_toggle      (wb_toggle),
-      .wb_done        (wb_done),
-      .wb_done_stream (wb_done_stream),
-      .wb_done_basis  (wb_done_basis)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tlast    (s_axis_tlast),
+      .s_axis_tid      (s_axis_tid),
+      .s_axis_tuser    (s_axis_tuser),
+      .fmt_distance    (fmt_distance),
+      .fmt_erasure     (fmt_erasure),
+      .fmt_streams     (fmt_streams),
+      .fmt_epoch       (fmt_epoch),
+      .pend_valid      (pend_valid),
+      .pend_format     (1'b1),
+      .pend_distance   (pend_distance),
+      .pend_erasure    (pend_erasure),
+      .pend_streams    (pend_streams),
+      .epoch_free      (epoch_free),
+      .epoch_open      (fmt_switch),
+      .ingest_epoch_use(ingest_epoch_use),
+      .rnd_valid       (rnd_valid),
+      .rnd_stream      (rnd_stream),
+      .rnd_eor         (rnd_eor),
+      .rnd_epoch       (rnd_epoch),
+      .eor_mark_valid  (eor_mark_valid),
+      .eor_mark_stream (eor_mark_stream),
+      .rel_valid       (rel_valid),
+      .rel_stream      (rel_stream),
+      .rel_count       (rel_count),
+      .drop_overflow   (drop_overflow),
+      .drop_framing    (drop_framing),
+      .br_valid        (br_valid),
+      .br_addr         (br_addr),
+      .br_ready        (br_ready),
+      .br_rdata_valid  (br_rdata_valid),
+      .br_rdata        (br_rdata),
+      .wb_valid        (wb_valid),
+      .wb_ready        (wb_ready),
+      .wb_stream       (wb_stream),
+      .wb_slot         (wb_slot),
+      .wb_basis        (wb_basis),
+      .wb_large        (wb_large),
+      .wb_none         (wb_none),
+      .wb_toggle       (wb_toggle),
+      .wb_done         (wb_done),
+      .wb_done_stream  (wb_done_stream),
+      .wb_done_basis   (wb_done_basis)
   );
 
   // Control and status
@@ -357,7 +364,7 @@ module kuf_top #(
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
-      .epoch_in_use      (epoch_in_use),
+      .epoch_in_use      (wm_epoch_use),
       .sent_valid        (sent_valid),
       .sent_stream       (sent_stream),
       .sent_seq          (sent_seq),
