@@ -33,7 +33,8 @@
 #define KUF_ST_OVERFLOW         (1u << 0)
 #define KUF_ST_FRAMING          (1u << 1)
 #define KUF_ST_BAD_CONFIG       (1u << 2)
-#define KUF_ST_STICKY_MASK      0x7u
+#define KUF_ST_EPOCH_FULL       (1u << 3)
+#define KUF_ST_STICKY_MASK      0xfu
 #define KUF_ST_PENDING          (1u << 8)
 #define KUF_ST_BUSY             (1u << 9)
 

@@ -47,6 +47,10 @@ int window_of(uint32_t set) { return field(set, 8, 6); }
 int basis_of(uint32_t set) { return field(set, 16, 2); }
 int streams_of(uint32_t set) { return field(set, 24, 2); }
 bool erasure_of(uint32_t set) { return (set >> 21) & 1; }
+bool format_differs(uint32_t a, uint32_t b) {
+  return distance_of(a) != distance_of(b) || erasure_of(a) != erasure_of(b) ||
+         streams_of(a) != streams_of(b);
+}
 
 bool config_valid(uint32_t set) {
   int d = distance_of(set), w = window_of(set);
@@ -66,6 +70,7 @@ struct Model {
   uint32_t config = kConfigReset;
   uint32_t pending = kConfigReset;
   bool pend_valid = false;
+  bool pend_format = false;
   int epoch = 0;
   std::array<uint32_t, 4> table{kConfigReset, kConfigReset, kConfigReset, kConfigReset};
   uint32_t sticky = 0, mask = 0, period = 575;
@@ -76,7 +81,7 @@ struct Model {
 struct Events {
   bool overflow = false, framing = false, window = false, grow = false, cluster = false;
   uint32_t cycles = 0;
-  bool fmt_switch = false;
+  bool epoch_open = false;
 };
 
 class Bench {
@@ -105,7 +110,8 @@ class Bench {
   std::deque<uint32_t> expected_reads_;
   std::deque<uint32_t> read_addrs_;
   bool bready_ = true, rready_ = true;
-  int writes_done_ = 0, reads_done_ = 0, refused_ = 0, switches_ = 0;
+  int writes_done_ = 0, reads_done_ = 0, refused_ = 0, opens_ = 0;
+  int full_ = 0, cancels_ = 0, opens_with_write_ = 0, format_opens_ = 0;
   int pair_wait_ = 0;
   bool first_after_reset_ = false;
 
@@ -121,6 +127,8 @@ class Bench {
   double p_event_ = 0.1;
   double p_switch_ = 0.05;
   double p_ready_ = 0.8;
+  double p_in_use_change_ = 0.05;
+  bool open_at_write_ = false;  // open exactly in the cycle a write takes effect
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
@@ -175,42 +183,48 @@ uint32_t merge_bytes(uint32_t current, uint32_t data, uint32_t strobes) {
   return (current & ~bits) | (data & bits);
 }
 
-// Model update for one clock edge
+// Model update for one clock edge: an opening first, then the write against
+// the epoch it made newest
 void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
   uint32_t clear = 0;
   bool bad = false;
+  bool full = false;
   bool clear_counters = false;
-  if (ev_.fmt_switch) {
+  if (ev_.epoch_open) {
     m_.epoch = (m_.epoch + 1) % 4;
     m_.table[m_.epoch] = m_.pending;
     m_.pend_valid = false;
-    switches_++;
+    opens_++;
+    if (m_.pend_format) format_opens_++;
+    if (write && addr == kConfig) opens_with_write_++;
   }
   if (write) {
     switch (addr) {
       case kConfig: {
         uint32_t set = merge_bytes(m_.config, data, strobes) & kConfigFields;
+        uint32_t newest = m_.table[m_.epoch];
+        bool format = format_differs(set, newest);
+        bool next_busy = (in_use_ >> ((m_.epoch + 1) % 4)) & 1;
         if (!config_valid(set)) {
           bad = true;
           refused_++;
+        } else if (set == newest) {
+          m_.config = set;
+          m_.pend_valid = false;
+          cancels_++;
+        } else if (!format && next_busy) {
+          full = true;
+          full_++;
         } else {
           m_.config = set;
-          uint32_t base = m_.table[m_.epoch];
-          bool differs = distance_of(set) != distance_of(base) ||
-                         erasure_of(set) != erasure_of(base) ||
-                         streams_of(set) != streams_of(base);
-          if (differs) {
-            m_.pending = set;
-            m_.pend_valid = true;
-          } else {
-            m_.table[m_.epoch] = set;
-            m_.pend_valid = false;
-          }
+          m_.pending = set;
+          m_.pend_valid = true;
+          m_.pend_format = format;
         }
         break;
       }
-      case kStatus: clear = merge_bytes(0, data, strobes) & 7; break;
-      case kIrqMask: m_.mask = merge_bytes(m_.mask, data, strobes) & 7; break;
+      case kStatus: clear = merge_bytes(0, data, strobes) & 15; break;
+      case kIrqMask: m_.mask = merge_bytes(m_.mask, data, strobes) & 15; break;
       case kCtrl: clear_counters = merge_bytes(0, data, strobes) & 1; break;
       case kRoundPeriod: m_.period = merge_bytes(m_.period, data, strobes) & 0xffff; break;
       case kFrameSel: {
@@ -223,7 +237,8 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
       default: break;
     }
   }
-  m_.sticky = (m_.sticky & ~clear) | (ev_.overflow ? 1 : 0) | (ev_.framing ? 2 : 0) | (bad ? 4 : 0);
+  m_.sticky = (m_.sticky & ~clear) | (ev_.overflow ? 1 : 0) | (ev_.framing ? 2 : 0) | (bad ? 4 : 0) |
+              (full ? 8 : 0);
   if (clear_counters) {
     m_.windows = m_.clusters = m_.grow = m_.ovf = m_.frame = m_.worst_cyc = m_.worst_win = 0;
   } else {
@@ -249,11 +264,15 @@ uint32_t Bench::random_config() {
   uint32_t streams = d > 9 ? 0 : pick(4);
   uint32_t set = d | (w << 8) | (basis << 16) | (pick(2) << 20) | (pick(2) << 21) |
                  (streams << 24) | (pick(2) << 28);
-  // Sometimes keep the active format so that the set lands in place.
+  // Sometimes keep the active format so that the set needs an entry at once,
+  // and sometimes repeat the newest or the pending set exactly.
+  uint32_t active = m_.table[m_.epoch];
   if (uniform() < 0.4) {
-    uint32_t active = m_.table[m_.epoch];
     set = (set & ~(0x1fu | (1u << 21) | (3u << 24))) | (active & (0x1fu | (1u << 21) | (3u << 24)));
   }
+  double repeat = uniform();
+  if (repeat < 0.1) set = active;
+  else if (repeat < 0.15) set = m_.pending;
   // Noise in unused bits must be ignored.
   if (uniform() < 0.3) set |= rng_() & ~kConfigFields;
   // Sometimes break a rule.
@@ -317,11 +336,18 @@ void Bench::drive() {
   ev_.cycles = uniform() < 0.05 ? 0xfffffff0u + pick(16) : pick(3000);
   ev_.grow = uniform() < p_event_;
   ev_.cluster = uniform() < p_event_;
-  if (uniform() < 0.05) in_use_ = rng_() & 15;
-  bool next_free = !((in_use_ >> ((m_.epoch + 1) % 4)) & 1);
-  // Aim some switches at the cycle in which a held write takes effect.
+  // Epoch use as the top would show it: the entry after the newest never
+  // becomes used while a set without a format change waits for it, because no
+  // round can carry that entry.
+  int next = (m_.epoch + 1) % 4;
+  if (uniform() < p_in_use_change_) in_use_ = rng_() & 15;
+  if (m_.pend_valid && !m_.pend_format) in_use_ &= ~(1u << next);
+  bool next_free = !((in_use_ >> next) & 1);
+  // Aim some openings at the cycle in which a held write takes effect.
   bool write_due = !aw_taken_.empty() && !w_taken_.empty() && !top_->s_axil_bvalid;
-  ev_.fmt_switch = m_.pend_valid && next_free && uniform() < (write_due ? 10 * p_switch_ : p_switch_);
+  bool may_open = m_.pend_valid && next_free;
+  if (open_at_write_) ev_.epoch_open = may_open && write_due;
+  else ev_.epoch_open = may_open && uniform() < (write_due ? 10 * p_switch_ : p_switch_);
   if (uniform() < 0.1) observables_ = rng_() & 0xff;
   if (uniform() < 0.1) stagger_ = rng_() & 0xffffff;
   if (uniform() < 0.1) busy_ = !busy_;
@@ -332,7 +358,7 @@ void Bench::drive() {
   top_->stat_decode_cycles = ev_.cycles;
   top_->stat_grow_step = ev_.grow;
   top_->stat_cluster = ev_.cluster;
-  top_->fmt_switch = ev_.fmt_switch;
+  top_->epoch_open = ev_.epoch_open;
   top_->epoch_in_use = in_use_;
   top_->observables = observables_;
   top_->stagger_k = stagger_;
@@ -354,6 +380,8 @@ void Bench::check_outputs() {
   CHECK(top_->pend_valid == m_.pend_valid, "pend_valid %d, expected %d", top_->pend_valid,
         m_.pend_valid);
   if (m_.pend_valid) {
+    CHECK(top_->pend_format == m_.pend_format, "pend_format %d, expected %d", top_->pend_format,
+          m_.pend_format);
     CHECK(top_->pend_distance == (uint32_t)distance_of(m_.pending) &&
               top_->pend_erasure == erasure_of(m_.pending) &&
               top_->pend_streams == (uint32_t)streams_of(m_.pending),
@@ -504,9 +532,10 @@ int Bench::run() {
                                            0x050,     0xffc,      0x001,      0x016};
   reset(4, true);
 
-  // Reset values, with no events
+  // Reset values, with no events and no epoch in use
   p_event_ = 0.0;
   p_switch_ = 0.0;
+  p_in_use_change_ = 0.0;
   for (uint32_t addr : all_registers) read(addr);
   idle_until_quiet();
 
@@ -584,9 +613,88 @@ int Bench::run() {
   idle_until_quiet();
   CHECK(m_.windows == 0, "counters kept by a CTRL byte-0 write");
 
-  // Random traffic with events and format switches
+  // Epoch rule, directed, from reset
+  reset(3, true);
+  p_event_ = 0.0;
+  const uint32_t window24 = 0x00021811, window22 = 0x00021611, window20 = 0x00021411;
+  const uint32_t distance9 = 0x00021209;
+  int cancels = cancels_, full = full_, with_write = opens_with_write_;
+
+  // A set without a format change pends, and the newest set cancels it
+  write(kConfig, window24);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && !m_.pend_format && m_.pending == window24 && m_.epoch == 0,
+        "set without a format change not pending");
+  write(kConfig, kConfigReset);
+  for (uint32_t addr : {kStatus, kConfig}) read(addr);
+  idle_until_quiet();
+  CHECK(!m_.pend_valid && m_.config == kConfigReset && cancels_ == cancels + 1,
+        "the newest set did not cancel");
+
+  // Every entry in use: a set that needs one is refused and changes nothing,
+  // a format change still pends and survives a later refusal
+  in_use_ = 0xf;
+  write(kIrqMask, 8);
+  write(kConfig, window20);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(full_ == full + 1 && !m_.pend_valid && m_.config == kConfigReset && (m_.sticky & 8),
+        "set not refused for a full table");
+  write(kConfig, distance9);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(full_ == full + 1 && m_.pend_valid && m_.pend_format && m_.pending == distance9,
+        "format change refused for a full table");
+  write(kConfig, window20);
+  for (uint32_t addr : {kStatus, kConfig}) read(addr);
+  idle_until_quiet();
+  CHECK(full_ == full + 2 && m_.pend_valid && m_.pending == distance9 && m_.config == distance9,
+        "a refusal changed the pending format set");
+  write(kStatus, 8);
+  read(kStatus);
+  write(kConfig, kConfigReset);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(!(m_.sticky & 8) && !m_.pend_valid, "EPOCH_FULL not cleared or format set not cancelled");
+
+  // Openings in the cycle a write takes effect: the packet opens the set as it
+  // was, and the write is checked against the epoch just opened
+  in_use_ = 0;
+  write(kConfig, window24);
+  idle_until_quiet();
+  open_at_write_ = true;
+  write(kConfig, window22);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(opens_with_write_ == with_write + 1 && m_.epoch == 1 && m_.table[1] == window24 &&
+            m_.pend_valid && m_.pending == window22,
+        "write in the opening cycle: epoch %d, pending %d 0x%08x", m_.epoch, m_.pend_valid,
+        m_.pending);
+  write(kConfig, window22);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(opens_with_write_ == with_write + 2 && m_.epoch == 2 && m_.table[2] == window22 &&
+            !m_.pend_valid && m_.config == window22,
+        "the set being opened, written in that cycle, did not cancel");
+  open_at_write_ = false;
+  write(kConfig, window20);
+  idle_until_quiet();
+  in_use_ = 1;  // entry 0, two after the newest
+  open_at_write_ = true;
+  write(kConfig, window24);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(opens_with_write_ == with_write + 3 && m_.epoch == 3 && m_.table[3] == window20 &&
+            !m_.pend_valid && m_.config == window20 && full_ == full + 3,
+        "write in the opening cycle not refused for the entry after the opened one");
+  open_at_write_ = false;
+  in_use_ = 0;
+
+  // Random traffic with events and epoch openings
   p_event_ = 0.1;
   p_switch_ = 0.05;
+  p_in_use_change_ = 0.05;
   static const uint32_t writable[] = {kCtrl,   kStatus,   kIrqMask, kConfig, kRoundPeriod,
                                       kFrameSel, kId,     kWindows, 0x04c,   0x002};
   for (int phase = 0; phase < 3; ++phase) {
@@ -596,7 +704,7 @@ int Bench::run() {
         uint32_t data = rng_();
         if (addr == kConfig) data = random_config();
         if (addr == kCtrl) data = uniform() < 0.1 ? 1 : 0;
-        if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 7 : 0xffffffff);
+        if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 15 : 0xffffffff);
         if (addr == kRoundPeriod && uniform() < 0.2) data = 0;
         write(addr, data, uniform() < 0.3 ? pick(16) : 0xf);
       } else {
@@ -621,9 +729,12 @@ int Bench::run() {
       idle_until_quiet();
     }
   }
-  std::printf("  %d writes, %d reads, %d refused sets, %d format switches, %llu cycles\n",
-              writes_done_, reads_done_, refused_, switches_, (unsigned long long)cycle);
-  CHECK(switches_ > 5, "too few format switches");
+  std::printf("  %d writes, %d reads, %d invalid sets, %d refused for a full table, %d cancels, "
+              "%d openings (%d format, %d with a write), %llu cycles\n",
+              writes_done_, reads_done_, refused_, full_, cancels_, opens_, format_opens_,
+              opens_with_write_, (unsigned long long)cycle);
+  CHECK(opens_ > 5 && format_opens_ > 0 && opens_with_write_ > 3, "too few epoch openings");
+  CHECK(full_ > 3 && cancels_ > 2, "too few refusals for a full table or cancels");
   return failures;
 }
 

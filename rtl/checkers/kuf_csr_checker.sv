@@ -22,8 +22,9 @@ module kuf_csr_checker (
     input logic                          s_axil_rvalid,
     input logic                          s_axil_rready,
     input logic                          irq,
-    input logic                          fmt_switch,
+    input logic                          epoch_open,
     input logic                          pend_valid,
+    input logic                          pend_format,
     input logic                          epoch_free,
     input logic [      `KUF_EPOCH_W-1:0] fmt_epoch,
 
@@ -31,8 +32,26 @@ module kuf_csr_checker (
     input logic                          bvalid_reg,
     input logic [`KUF_AXIL_DATA_W/8-1:0] w_strb_reg,
     input logic [  `KUF_ST_STICKY_W-1:0] sticky_reg,
-    input logic [  `KUF_ST_STICKY_W-1:0] irq_mask_reg
+    input logic [  `KUF_ST_STICKY_W-1:0] irq_mask_reg,
+
+    input logic                                    write_config,
+    input logic                                    config_full,
+    input logic                                    config_taken,
+    input logic                                    written_same,
+    input logic                                    written_format,
+    input logic                                    entry_busy,
+    input logic [            `KUF_AXIL_DATA_W-1:0] config_reg,
+    input logic [            `KUF_AXIL_DATA_W-1:0] active_reg,
+    input logic [            `KUF_AXIL_DATA_W-1:0] pending_reg,
+    input logic [`KUF_EPOCHS*`KUF_AXIL_DATA_W-1:0] epoch_table_reg
 );
+
+  localparam DATA_W = `KUF_AXIL_DATA_W;
+  localparam [DATA_W-1:0] FORMAT_FIELDS =
+      ({{(DATA_W - 5) {1'b0}}, 5'h1f} << `KUF_CFG_DIST_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
+      ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB);
+
 
   // Requests hold until taken (the master's duty)
   a_aw_hold :
@@ -87,12 +106,74 @@ module kuf_csr_checker (
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
 
-  // Epochs move only at a switch, and only with a pending set
-  a_switch_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_switch |-> pend_valid && epoch_free);
+  // Epochs open only with a pending set, into a free entry
+  a_open_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_open |-> pend_valid && epoch_free);
 
   a_epoch_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) !fmt_switch |=> $stable(fmt_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n) !epoch_open |=> $stable(fmt_epoch));
+
+  a_table_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !epoch_open |=> $stable(
+      epoch_table_reg
+  ) && $stable(
+      active_reg
+  ));
+
+  a_open_takes_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_open |=> active_reg == $past(
+      pending_reg
+  ));
+
+  a_active_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_reg == epoch_table_reg[fmt_epoch*DATA_W+:DATA_W]);
+
+  // A pending set always differs from the newest epoch, and pend_format
+  // tells whether it differs in a format field
+  a_pending_differs :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> pending_reg != active_reg);
+
+  a_pending_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid |-> pend_format == ((pending_reg & FORMAT_FIELDS) != (active_reg & FORMAT_FIELDS)));
+
+  // Refusal for a full table: only a set without a format change that needs
+  // an entry, and it changes nothing the write would touch
+  a_full_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_full |-> write_config && !written_same && !written_format && entry_busy);
+
+  a_full_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n) config_full |=> $stable(
+      config_reg
+  ) && $stable(
+      pending_reg
+  ) && pend_valid == $past(
+      pend_valid && !epoch_open
+  ) && (!pend_valid || $stable(
+      pend_format
+  )));
+
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_full |=> sticky_reg[`KUF_ST_EPOCH_FULL]);
+
+  a_format_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_config && written_format |-> !config_full);
+
+  // A set equal to the newest epoch cancels, any other accepted set pends
+  a_equal_cancels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_taken && written_same |=> !pend_valid && config_reg == active_reg);
+
+  a_differs_pends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_taken && !written_same |=> pend_valid && pending_reg == config_reg);
+
+  a_pending_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) !config_taken |=> $stable(pending_reg));
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(sticky_reg & irq_mask_reg));
@@ -109,31 +190,42 @@ module kuf_csr_checker (
 endmodule
 
 bind kuf_csr kuf_csr_checker u_csr_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .irq           (irq),
-    .fmt_switch    (fmt_switch),
-    .pend_valid    (pend_valid),
-    .epoch_free    (epoch_free),
-    .fmt_epoch     (fmt_epoch),
-    .write_now     (write_now),
-    .bvalid_reg    (bvalid_reg),
-    .w_strb_reg    (w_strb_reg),
-    .sticky_reg    (sticky_reg),
-    .irq_mask_reg  (irq_mask_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awaddr  (s_axil_awaddr),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wdata   (s_axil_wdata),
+    .s_axil_wstrb   (s_axil_wstrb),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .irq            (irq),
+    .epoch_open     (epoch_open),
+    .pend_valid     (pend_valid),
+    .pend_format    (pend_format),
+    .epoch_free     (epoch_free),
+    .fmt_epoch      (fmt_epoch),
+    .write_now      (write_now),
+    .bvalid_reg     (bvalid_reg),
+    .w_strb_reg     (w_strb_reg),
+    .sticky_reg     (sticky_reg),
+    .irq_mask_reg   (irq_mask_reg),
+    .write_config   (write_config),
+    .config_full    (config_full),
+    .config_taken   (config_taken),
+    .written_same   (written_same),
+    .written_format (written_format),
+    .entry_busy     (entry_busy),
+    .config_reg     (config_reg),
+    .active_reg     (active_reg),
+    .pending_reg    (pending_reg),
+    .epoch_table_reg(epoch_table_reg)
 );

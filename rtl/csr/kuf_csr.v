@@ -1,10 +1,11 @@
 // Register block
 //
 // AXI4-Lite slave with the configuration epochs, sticky flags, counters and
-// read-back ports. A CONFIG write that changes the round format waits as the
-// pending set until ingest pulses fmt_switch, which opens the next of four
-// epochs. Writes take effect the cycle after both address and data are held,
-// and reads sample the registers in the cycle their address is accepted.
+// read-back ports. A valid CONFIG write that differs from the newest epoch
+// waits as the pending set until ingest pulses epoch_open, which opens the
+// next of four epochs. Writes take effect the cycle after both address and
+// data are held, and reads sample the registers in the cycle their address is
+// accepted.
 
 `include "kuf_defs.vh"
 
@@ -40,11 +41,12 @@ module kuf_csr #(
     output wire [`KUF_STREAM_W-1:0] fmt_streams,
     output wire [ `KUF_EPOCH_W-1:0] fmt_epoch,
     output wire                     pend_valid,
+    output wire                     pend_format,
     output wire [  `KUF_DIST_W-1:0] pend_distance,
     output wire                     pend_erasure,
     output wire [`KUF_STREAM_W-1:0] pend_streams,
     output wire                     epoch_free,
-    input  wire                     fmt_switch,
+    input  wire                     epoch_open,
 
     // Epoch table
     input  wire [`KUF_EPOCH_W-1:0] epoch_sel,
@@ -178,30 +180,35 @@ module kuf_csr #(
 
   // Configuration and epochs
   reg  [            DATA_W-1:0] config_reg;
+  reg  [            DATA_W-1:0] active_reg;
   reg  [            DATA_W-1:0] pending_reg;
   reg                           pend_valid_reg;
+  reg                           pend_format_reg;
   reg  [      `KUF_EPOCH_W-1:0] epoch_reg;
   reg  [`KUF_EPOCHS*DATA_W-1:0] epoch_table_reg;
-  wire [      `KUF_EPOCH_W-1:0] epoch_after;
   wire [      `KUF_EPOCH_W-1:0] epoch_following;
-  wire [            DATA_W-1:0] newest_set;
+  wire [      `KUF_EPOCH_W-1:0] epoch_beyond;
   wire [            DATA_W-1:0] written_set;
   wire [       `KUF_DIST_W-1:0] written_distance;
   wire [             WIN_W-1:0] written_window;
   wire [     `KUF_STREAM_W-1:0] written_streams;
-  wire                          format_differs;
+  wire                          same_as_active;
+  wire                          same_as_pending;
+  wire                          format_vs_active;
+  wire                          format_vs_pending;
+  wire                          written_same;
+  wire                          written_format;
+  wire                          entry_busy;
   wire                          config_ok;
   wire                          config_refused;
+  wire                          config_full;
+  wire                          config_taken;
   wire                          config_pends;
-  wire                          config_in_place;
 
   assign epoch_following = epoch_reg + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
-  assign epoch_after = fmt_switch ? epoch_following : epoch_reg;
-  assign newest_set = epoch_table_reg[epoch_reg*DATA_W+:DATA_W];
+  assign epoch_beyond = epoch_following + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
 
   assign written_set = ((config_reg & ~strobe_bits) | write_bits) & CFG_FIELDS;
-
-  // A write in the cycle of the switch is checked against the epoch it opens.
   assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign written_window = written_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
   assign written_streams = written_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
@@ -213,13 +220,29 @@ module kuf_csr #(
       (written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] != 2'd3) &&
       !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX));
 
-  assign format_differs = (written_distance != (fmt_switch ? pend_distance : fmt_distance)) ||
-      (written_set[`KUF_CFG_ERASURE] != (fmt_switch ? pend_erasure : fmt_erasure)) ||
-      (written_streams != (fmt_switch ? pend_streams : fmt_streams));
+  // A write is checked against the epoch that an opening in its own cycle
+  // makes newest. We compare with both candidates from registers and let the
+  // late epoch_open pick a result, which keeps it off the 32-bit compare.
+  assign same_as_active = (written_set == active_reg);
+  assign same_as_pending = (written_set == pending_reg);
+  assign format_vs_active =
+      (written_distance != active_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB]) ||
+      (written_set[`KUF_CFG_ERASURE] != active_reg[`KUF_CFG_ERASURE]) ||
+      (written_streams != active_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB]);
+  assign format_vs_pending =
+      (written_distance != pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB]) ||
+      (written_set[`KUF_CFG_ERASURE] != pending_reg[`KUF_CFG_ERASURE]) ||
+      (written_streams != pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB]);
+  assign written_same = epoch_open ? same_as_pending : same_as_active;
+  assign written_format = epoch_open ? format_vs_pending : format_vs_active;
+  assign entry_busy = epoch_open ? epoch_in_use[epoch_beyond] : epoch_in_use[epoch_following];
 
+  // A set without a format change needs the entry after the newest at once,
+  // so it is refused while that entry is in use. A format change may wait.
   assign config_refused = write_config && !config_ok;
-  assign config_pends = write_config && config_ok && format_differs;
-  assign config_in_place = write_config && config_ok && !config_pends;
+  assign config_full = write_config && config_ok && !written_same && !written_format && entry_busy;
+  assign config_taken = write_config && config_ok && !config_full;
+  assign config_pends = config_taken && !written_same;
 
   genvar epoch;
   generate
@@ -228,9 +251,7 @@ module kuf_csr #(
       always @(posedge clk) begin
         if (!rst_n) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= CFG_RESET;
-        end else if (config_in_place && (epoch_after == ID)) begin
-          epoch_table_reg[epoch*DATA_W+:DATA_W] <= written_set;
-        end else if (fmt_switch && (epoch_following == ID)) begin
+        end else if (epoch_open && (epoch_following == ID)) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= pending_reg;
         end
       end
@@ -240,29 +261,36 @@ module kuf_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       config_reg <= CFG_RESET;
+      active_reg <= CFG_RESET;
       pending_reg <= CFG_RESET;
       pend_valid_reg <= 1'b0;
+      pend_format_reg <= 1'b0;
       epoch_reg <= {`KUF_EPOCH_W{1'b0}};
     end else begin
-      epoch_reg <= epoch_after;
-      if (write_config && config_ok) begin
+      if (epoch_open) begin
+        active_reg <= pending_reg;
+        epoch_reg  <= epoch_following;
+      end
+      if (config_taken) begin
         config_reg <= written_set;
       end
       if (config_pends) begin
         pending_reg <= written_set;
         pend_valid_reg <= 1'b1;
-      end else if (config_in_place || fmt_switch) begin
+        pend_format_reg <= written_format;
+      end else if (config_taken || epoch_open) begin
         pend_valid_reg <= 1'b0;
       end
     end
   end
 
-  assign fmt_distance = newest_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
-  assign fmt_erasure = newest_set[`KUF_CFG_ERASURE];
-  assign fmt_streams = newest_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
+  assign fmt_distance = active_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
+  assign fmt_erasure = active_reg[`KUF_CFG_ERASURE];
+  assign fmt_streams = active_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
   assign fmt_epoch = epoch_reg;
-  assign newest_window = newest_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
+  assign newest_window = active_reg[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
   assign pend_valid = pend_valid_reg;
+  assign pend_format = pend_format_reg;
   assign pend_distance = pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign pend_erasure = pending_reg[`KUF_CFG_ERASURE];
   assign pend_streams = pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
@@ -283,7 +311,7 @@ module kuf_csr #(
   wire [STICKY_W-1:0] irq_mask_merged = (irq_mask_reg & ~strobe_bits[STICKY_W-1:0]) |
       write_bits[STICKY_W-1:0];
 
-  assign sticky_events = {config_refused, drop_framing, drop_overflow};
+  assign sticky_events = {config_full, config_refused, drop_framing, drop_overflow};
   assign sticky_clear  = write_status ? write_bits[STICKY_W-1:0] : {STICKY_W{1'b0}};
 
   always @(posedge clk) begin
@@ -412,7 +440,7 @@ module kuf_csr #(
       end
       `KUF_REG_IRQ_MASK: read_value[STICKY_W-1:0] = irq_mask_reg;
       `KUF_REG_CONFIG: read_value = config_reg;
-      `KUF_REG_ACTIVE: read_value = newest_set;
+      `KUF_REG_ACTIVE: read_value = active_reg;
       `KUF_REG_ROUND_PERIOD: read_value[PERIOD_W-1:0] = period_reg;
       `KUF_REG_WINDOWS: read_value = windows_reg;
       `KUF_REG_CLUSTERS: read_value = clusters_reg;

@@ -164,7 +164,7 @@
 `define KUF_ST_FRAMING      1
 `define KUF_ST_BAD_CONFIG   2
 `define KUF_ST_EPOCH_FULL   3
-`define KUF_ST_STICKY_W     3
+`define KUF_ST_STICKY_W     4
 `define KUF_ST_PENDING      8
 `define KUF_ST_BUSY         9
 

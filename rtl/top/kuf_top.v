@@ -64,11 +64,12 @@ module kuf_top #(
   wire [                      `KUF_STREAM_W-1:0] fmt_streams;
   wire [                       `KUF_EPOCH_W-1:0] fmt_epoch;
   wire                                           pend_valid;
+  wire                                           pend_format;
   wire [                        `KUF_DIST_W-1:0] pend_distance;
   wire                                           pend_erasure;
   wire [                      `KUF_STREAM_W-1:0] pend_streams;
   wire                                           epoch_free;
-  wire                                           fmt_switch;
+  wire                                           epoch_open;
   wire [                       `KUF_EPOCH_W-1:0] epoch_sel;
   wire [                        `KUF_DIST_W-1:0] epoch_distance;
   wire [                       `KUF_LAYER_W-1:0] epoch_window;
@@ -215,8 +216,7 @@ module kuf_top #(
   assign epoch_in_use = ingest_epoch_use | wm_epoch_use;
   assign busy = (|epoch_in_use) || commit_busy || m_axis_tvalid;
 
-  // Syndrome ingest and buffer. Every set the register block pends is a
-  // format change.
+  // Syndrome ingest and buffer
   kuf_ingest_path #(
       .MAX_DISTANCE(MAX_DISTANCE),
       .MAX_WINDOW  (MAX_WINDOW)
@@ -234,12 +234,12 @@ module kuf_top #(
       .fmt_streams     (fmt_streams),
       .fmt_epoch       (fmt_epoch),
       .pend_valid      (pend_valid),
-      .pend_format     (1'b1),
+      .pend_format     (pend_format),
       .pend_distance   (pend_distance),
       .pend_erasure    (pend_erasure),
       .pend_streams    (pend_streams),
       .epoch_free      (epoch_free),
-      .epoch_open      (fmt_switch),
+      .epoch_open      (epoch_open),
       .ingest_epoch_use(ingest_epoch_use),
       .rnd_valid       (rnd_valid),
       .rnd_stream      (rnd_stream),
@@ -301,11 +301,12 @@ module kuf_top #(
       .fmt_streams       (fmt_streams),
       .fmt_epoch         (fmt_epoch),
       .pend_valid        (pend_valid),
+      .pend_format       (pend_format),
       .pend_distance     (pend_distance),
       .pend_erasure      (pend_erasure),
       .pend_streams      (pend_streams),
       .epoch_free        (epoch_free),
-      .fmt_switch        (fmt_switch),
+      .epoch_open        (epoch_open),
       .epoch_sel         (epoch_sel),
       .epoch_distance    (epoch_distance),
       .epoch_window      (epoch_window),
