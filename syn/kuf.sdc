@@ -7,7 +7,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Jitter and skew ahead of the clock tree
 set_clock_uncertainty 50.0 [get_clocks clk]
 
-# Every port but the clock, the synchronous reset included
+# Every port but the clock, the synchronous reset and the scan enable included
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs [all_outputs]
 
