@@ -1,102 +1,80 @@
 #!/usr/bin/env bash
-# Draw mutant lines once: half from control lines, half from datapath lines.
-# The rows are deliberate test bugs; run.sh applies each to a copy of the tree.
+# Draw the lines of the deliberate test bugs once, half control and half datapath: draw.sh [--append] [COUNT [SEED]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-
-# draw.sh COUNT SEED draws the table anew; draw.sh --append COUNT SEED adds rows
+table=dv/mutants/table.tsv
 append=0
-if [ "${1:-}" = "--append" ]; then
-  append=1
-  shift
-fi
+[ "${1:-}" != --append ] || { append=1; shift; }
 count=${1:-30}
 seed=${2:-keelung}
-table=dv/mutants/table.tsv
 
 # Unit sources and the test that owns each
-units=(
-  "rtl/array/kuf_tile.v test-tile"
-  "rtl/array/kuf_tile_select.v test-tile"
-  "rtl/array/kuf_tile_update.v test-tile"
-  "rtl/ingest/kuf_ingest.v test-ingest"
-  "rtl/ingest/kuf_syndrome_buffer.v test-ingest"
-  "rtl/csr/kuf_csr.v test-csr"
-  "rtl/wm/kuf_wm_streams.v test-wm"
-  "rtl/wm/kuf_wm_sequencer.v test-wm"
-  "rtl/wm/kuf_wm_loader.v test-wm"
-  "rtl/wm/kuf_wm_tokens.v test-wm"
-  "rtl/peel/kuf_peel.v test-peel"
-  "rtl/peel/kuf_peel_reverse.v test-peel"
-  "rtl/commit/kuf_commit.v test-commit"
-  "rtl/commit/kuf_output.v test-commit"
-)
+units="rtl/array/kuf_tile.v:test-tile rtl/array/kuf_tile_select.v:test-tile rtl/array/kuf_tile_update.v:test-tile
+  rtl/ingest/kuf_ingest.v:test-ingest rtl/ingest/kuf_syndrome_buffer.v:test-ingest rtl/csr/kuf_csr.v:test-csr
+  rtl/wm/kuf_wm_streams.v:test-wm rtl/wm/kuf_wm_sequencer.v:test-wm rtl/wm/kuf_wm_loader.v:test-wm
+  rtl/wm/kuf_wm_tokens.v:test-wm rtl/peel/kuf_peel.v:test-peel rtl/peel/kuf_peel_reverse.v:test-peel
+  rtl/commit/kuf_commit.v:test-commit rtl/commit/kuf_output.v:test-commit"
 
-candidates=$(mktemp)
-for entry in "${units[@]}"; do
-  set -- $entry
-  [ -f "$1" ] || continue
-  awk -v file="$1" -v test="$2" '
-    /^[[:space:]]*\/\// { next }
-    /^[[:space:]]*(input|output|wire|reg|integer|genvar|localparam|parameter|module|endmodule|for|`)/ { next }
-    /(==|!=|&&|\|\||<=|>=|[+~&|^-]|1.b[01])/ {
-      kind = ($0 ~ /(valid|ready|state|busy|done|start|_en|req|ack|phase|count|pending|full|empty|turn|take|issue|last)/) ? "control" : "data"
-      printf "%s\t%d\t%s\t%s\n", file, NR, test, kind
-    }' "$1" >> "$candidates"
-done
-
-rand() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
-
-# Fixed operator list; the first one found right of the assignment is applied once
-olds=('==' '!=' '&&' '||' '<=' '>=' ' + 1' ' - 1' "1'b1" "1'b0" ' & ' ' | ' ' ^ ' '~')
-news=('!=' '==' '||' '&&' '<' '>' ' - 1' ' + 1' "1'b0" "1'b1" ' | ' ' & ' ' & ' '')
-
-mutate() {
-  local text=$1 lhs rhs i
-  if [[ "$text" =~ ^([[:space:]]*[A-Za-z_][A-Za-z0-9_\.]*(\[[^]]*\])*[[:space:]]*(<=|=)[[:space:]]*)(.*)$ ]]; then
-    lhs=${BASH_REMATCH[1]}
-    rhs=${BASH_REMATCH[4]}
-  elif [[ "$text" =~ ^([[:space:]]*assign[[:space:]]+[^=]*=[[:space:]]*)(.*)$ ]]; then
-    lhs=${BASH_REMATCH[1]}
-    rhs=${BASH_REMATCH[2]}
-  else
-    lhs=""
-    rhs=$text
-  fi
-  for i in "${!olds[@]}"; do
-    if [[ "$rhs" == *"${olds[$i]}"* ]]; then
-      printf "%s%s" "$lhs" "${rhs/"${olds[$i]}"/"${news[$i]}"}"
-      return 0
-    fi
+# Statements with an operator, classed by the names they use
+candidates() {
+  for unit in $units; do
+    [ -f "${unit%:*}" ] || continue
+    awk -v test="${unit#*:}" '
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(input|output|wire|reg|integer|genvar|localparam|parameter|module|endmodule|for|`)/ { next }
+      /(==|!=|&&|\|\||<=|>=|[+~&|^-]|1.b[01])/ {
+        kind = /(valid|ready|state|busy|done|start|_en|req|ack|phase|count|pending|full|empty|turn|take|issue|last)/ ? "control" : "data"
+        printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, test, kind
+      }' "${unit%:*}"
   done
-  return 1
 }
+random() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zero 2> /dev/null; }
 
-# New IDs follow the highest one ever given, retired rows included
+# New IDs follow the highest one ever given, retired rows included, and no line is drawn twice
 if [ "$append" = 1 ]; then
-  id=$(tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f1 | tr -dc '0-9\n' | sed 's/^0*//' |
-    sort -n | tail -n 1)
-  id=${id:-0}
+  id=$(tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f1 | tr -dc '0-9\n' | sed 's/^0*//' | sort -n | tail -n 1)
 else
   printf "id\tfile\tline\tkind\ttest\told\tnew\n" > "$table"
-  id=0
 fi
-used=$(mktemp)
-tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f2,3 > "$used"
+id=${id:-0}
+used=$(tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f2,3)
 for kind in control data; do
   [ "$kind" = control ] && want=$((count / 2)) || want=$((count - count / 2))
-  got=0
-  while IFS=$'\t' read -r file line test k; do
-    [ "$got" -lt "$want" ] || break
-    grep -q -x -F "$(printf '%s\t%s' "$file" "$line")" "$used" && continue
-    text=$(sed -n "${line}p" "$file")
-    if mutated=$(mutate "$text"); then
-      id=$((id + 1))
-      got=$((got + 1))
-      printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$kind" "$test" \
-        "$(echo "$text" | sed 's/^[[:space:]]*//')" "$(echo "$mutated" | sed 's/^[[:space:]]*//')" >> "$table"
-    fi
-  done < <(grep -P "\t${kind}\$" "$candidates" | shuf --random-source=<(rand))
+
+  # The first operator of the list found right of the assignment is changed once
+  rows=$(candidates | awk -F'\t' -v kind="$kind" '$4 == kind' | shuf --random-source=<(random) |
+    awk -F'\t' -v want="$want" -v id="$id" -v used="$used" '
+      BEGIN {
+        split("== != && || <= >= _+_1 _-_1 1'\''b1 1'\''b0 _&_ _|_ _^_ ~", olds, " ")
+        split("!= == || && < > _-_1 _+_1 1'\''b0 1'\''b1 _|_ _&_ _&_ _", news, " ")
+        split(used, lines, "\n")
+        for (n in lines) taken[lines[n]]
+      }
+      got == want || ($1 "\t" $2) in taken { next }
+      {
+        for (number = 0; number < $2 && (getline text < $1) > 0; number++) { }
+        close($1)
+        lhs = ""
+        if (match(text, /^[[:space:]]*[A-Za-z_][A-Za-z0-9_\\.]*(\[[^]]*\])*[[:space:]]*(<=|=)[[:space:]]*/) ||
+            match(text, /^[[:space:]]*assign[[:space:]]+[^=]*=[[:space:]]*/))
+          lhs = substr(text, 1, RLENGTH)
+        rhs = substr(text, length(lhs) + 1)
+        for (i = 1; i in olds; i++) {
+          old = olds[i]
+          new = news[i]
+          gsub(/_/, " ", old)
+          gsub(/_/, " ", new)
+          if (new == " ") new = ""
+          if (at = index(rhs, old)) {
+            mutated = lhs substr(rhs, 1, at - 1) new substr(rhs, at + length(old))
+            sub(/^[[:space:]]*/, "", text)
+            sub(/^[[:space:]]*/, "", mutated)
+            printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n", ++id, $1, $2, $4, $3, text, mutated
+            got++
+            break
+          }
+        }
+      }')
+  [ -z "$rows" ] || { echo "$rows" >> "$table"; id=$((id + $(wc -l <<< "$rows"))); }
 done
-rm -f "$candidates" "$used"
 echo "drew $id mutants into $table"
