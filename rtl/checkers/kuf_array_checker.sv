@@ -57,14 +57,7 @@ module kuf_array_checker #(
   localparam LINKS = `KUF_LINKS;
   localparam WARM = ACC_LATENCY + CPL_DEPTH + MIN_DEPTH + 2;
 
-  function automatic integer node_count(input integer level);
-    node_count = (TILES + (1 << (2 * level)) - 1) >> (2 * level);
-  endfunction
-
-  function automatic integer node_offset(input integer level);
-    node_offset = 0;
-    for (int index = 1; index < level; index++) node_offset += node_count(index);
-  endfunction
+`include "kuf_tree.vh"
 
   // Cycles since reset
   int unsigned age;
@@ -128,8 +121,8 @@ module kuf_array_checker #(
   always_comb begin
     for (int level = 1; level <= LEVELS; level++) begin
       level_busy[level] = 1'b0;
-      for (int node = 0; node < node_count(level); node++)
-        level_busy[level] |= token_node_busy[node_offset(level)+node];
+      for (int node = 0; node < node_count(TILES, level); node++)
+        level_busy[level] |= token_node_busy[node_offset(TILES, level)+node];
     end
   end
 
