@@ -13,15 +13,9 @@ stages=$4
 file_list=$5
 shift 5
 root=$(cd "$(dirname "$0")/.." && pwd)
-gatesyn=${GATESYN:-gatesyn}
-eqcheck=${EQCHECK:-eqcheck}
-
-fail() {
-  echo "equiv-$top: $*" >&2
-  exit 1
-}
-command -v "$gatesyn" > /dev/null || fail "synthesis tool not found"
-command -v "$eqcheck" > /dev/null || fail "equivalence checker not found"
+fail() { echo "equiv-$top: $*" >&2; exit 1; }
+command -v "${GATESYN:=gatesyn}" > /dev/null || fail "synthesis tool not found"
+command -v "${EQCHECK:=eqcheck}" > /dev/null || fail "equivalence checker not found"
 [ -s "$netlist" ] || fail "netlist $netlist missing"
 [ -d "$stages" ] || fail "synthesis stages $stages missing"
 [ -n "${EQUIV_LIBS:-}" ] || fail "EQUIV_LIBS not set"
@@ -30,21 +24,15 @@ command -v "$eqcheck" > /dev/null || fail "equivalence checker not found"
 rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd "$work" && pwd -P)
-lib_flags=()
-lib_list=""
-for lib in $EQUIV_LIBS; do
-  lib_flags+=(--lib "$lib")
-  lib_list="$lib_list${lib_list:+, }'$lib'"
-done
-(cd "$root" && "$gatesyn" ref --top "$top" "${lib_flags[@]}" "$@" -I rtl/include \
+(cd "$root" && "$GATESYN" ref --top "$top" $(printf -- "--lib %s " $EQUIV_LIBS) "$@" -I rtl/include \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$file_list") > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
 # An x of the reference is a value the language leaves open (a case default,
 # a read past the end of a memory). The netlist has to agree whatever it
 # holds, so an x that reaches a compared point can leave the check without an
 # answer. The findings of these kinds are printed to help find it.
-grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt" | sed "s/^/equiv-$top: reference finding: /" || true
-grep -E '^warning .*can pass the end' "$work/in/findings.txt" | sed "s/^warning /equiv-$top: reference finding: /" || true
+grep -E '^(x|z|undriven|full_case|parallel_case) |^warning .*can pass the end' "$work/in/findings.txt" |
+  sed "s/^warning //; s/^/equiv-$top: reference finding: /" || true
 cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
@@ -54,7 +42,7 @@ input_paths:
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
-liberty_files: [$lib_list]
+liberty_files: [$(printf "'%s', " $EQUIV_LIBS | sed 's/, $//')]
 mode: replace
 golden_x: free
 coarse_cells: true
@@ -66,7 +54,7 @@ threads: ${EQUIV_THREADS:-1}
 JOB
 
 status=0
-(cd "$work" && "$eqcheck" --config job.yaml > check.log 2>&1) || status=$?
+(cd "$work" && "$EQCHECK" --config job.yaml > check.log 2>&1) || status=$?
 verdict=$(grep -m 1 'Verdict:' "$work/check.log" | sed 's/.*Verdict: //') || true
 echo "equiv-$top: ${verdict:-no verdict}"
 case $status in

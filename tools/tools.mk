@@ -21,16 +21,8 @@ elab-%:
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
 
-# Synthesis at the slow corner against syn/kuf.sdc
-#
-# synth-tile   the tile with 34 layers, its position pins free
-# synth-array  the tile array at ARRAY_ROWS x ARRAY_SLOTS, 3 x 3 unless given;
-#              ARRAY_ROWS=18 ARRAY_SLOTS=8 is the full size (about three minutes)
-# synth        the whole design at full size, with RAM macros
-#
-# Each writes its netlist and reports under build/synth/<build>/ and prints a
-# summary. A missing tool, report or figure fails the target, and so does a
-# clock that the layout estimate misses.
+# Synthesis at the slow corner against syn/kuf.sdc: the tile, the array
+# (ARRAY_ROWS x ARRAY_SLOTS, 18 x 8 at full size) and the whole design
 
 SYNTH_OUT     := $(BUILD)/synth
 SYNTH_SDC     := syn/kuf.sdc
@@ -79,16 +71,8 @@ synth:
 	$(call synth_run,top,kuf_top,kuf_top.f,define=KUF_ASAP7_CELLS define=KUF_ASAP7_MACROS \
 	  $(foreach lib,$(ASAP7_MACRO_LIBS),lib=$(lib)))
 
-# Layout through the stock flow on the router, outside CI
-#
-# pnr        the whole design at distance 5 with a window of 10 layers, with
-#            RAM macros (PNR_TOP_PARAMS are its top-level parameters)
-# pnr-tile   the tile with 34 layers
-# pnr-array  the tile array for distance 5 with a window of 10 layers
-#            (ROWS 6, SLOTS 2, LAYERS 10)
-#
-# Each checks routing, DRC and setup and hold slack at the slow and fast
-# corners, then proves the routed netlist equal to the RTL.
+# Layout through the stock flow on the router, outside CI: the whole design
+# at distance 5 with W = 10 (PNR_TOP_PARAMS), the tile and the array of that size
 
 LAYPNR      ?= laypnr
 PNR_OUT     := $(BUILD)/pnr
@@ -167,15 +151,8 @@ formal-sim:
 	  grep -A1 '^array random' $$log || { echo "formal-sim: no summary in $$log"; exit 1; }; \
 	done; done
 
-# Netlist tests of the layout build, outside CI
-#
-# test-netlist  the netlist of make synth-pnr in the top-level harness on one
-#               case, bit-exact against the model, built by the simulator
-# test-xstart   the same netlist in the simulator from unknown state: every
-#               control output known through reset, after it and in a first
-#               register read
-#
-# Both take the netlist as make synth-pnr left it and fail when it is missing.
+# Netlist tests of the layout build, outside CI: the netlist of make synth-pnr
+# in the top-level harness, and the same netlist from unknown state
 
 NETLIST_FILE  := $(SYNTH_OUT)/top_d5/kuf_top.v
 NETLIST_OUT   := $(BUILD)/netlist
