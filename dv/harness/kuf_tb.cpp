@@ -22,6 +22,24 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+// CONFIG fields of a written word; false when the basis field holds 3
+bool config_of_word(uint32_t word, kuf::Config& config) {
+  const unsigned basis = (word & KUF_CFG_BASIS_MASK) >> KUF_CFG_BASIS_SHIFT;
+  if (basis > KUF_BASIS_BOTH) return false;
+  config.distance = static_cast<int>((word & KUF_CFG_DIST_MASK) >> KUF_CFG_DIST_SHIFT);
+  config.window = static_cast<int>((word & KUF_CFG_WIN_MASK) >> KUF_CFG_WIN_SHIFT);
+  config.basis = static_cast<kuf::Basis>(basis);
+  config.code_capacity = (word & KUF_CFG_CODECAP) != 0;
+  config.erasure = (word & KUF_CFG_ERASURE) != 0;
+  config.streams = static_cast<int>((word & KUF_CFG_STREAMS_MASK) >> KUF_CFG_STREAMS_SHIFT) + 1;
+  config.logical_output = (word & KUF_CFG_LOGICAL) != 0;
+  return true;
+}
+
+// A drop frees its epoch at a cycle the interface does not give, so a write
+// this close to a drop that decides its outcome cannot be judged
+constexpr uint64_t kDropMargin = 8;
+
 std::string bits_string(const std::vector<uint8_t>& bits) {
   std::string text;
   for (uint8_t bit : bits) text.push_back(bit ? '1' : '0');
@@ -29,6 +47,12 @@ std::string bits_string(const std::vector<uint8_t>& bits) {
 }
 
 }  // namespace
+
+uint32_t config_word(const kuf::Config& config) {
+  return KUF_CFG_VALUE(config.distance, config.window, static_cast<unsigned>(config.basis),
+                       config.code_capacity, config.erasure, config.streams,
+                       config.logical_output);
+}
 
 // Code geometry
 
@@ -210,6 +234,7 @@ Harness* probe_harness = nullptr;
 Harness::Harness(uint64_t seed, int argc, char** argv) : rng_(seed) {
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc, argv);
+  for (int i = 1; i < argc; ++i) trace_ |= std::string(argv[i]) == "+trace";
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
   top_ = std::make_unique<Vkuf_top>(context_.get(), "top");
@@ -246,6 +271,11 @@ void Harness::new_model(const kuf::Config& config) {
     pair[0].clear();
     pair[1].clear();
   }
+  sent_.clear();
+  recent_drops_.clear();
+  unresolved_.clear();
+  open_packet_.reset();
+  run_masks_.clear();
   window_by_first_.clear();
   open_window_.clear();
   stats_indexed_ = 0;
@@ -270,11 +300,27 @@ void Harness::check_watchdog(const char* what) {
 }
 
 void Harness::drive_inputs() {
-  // Input stream: a beat stays until taken, a gap only between beats
+  // Input stream: a beat stays until taken, a gap only between beats. A
+  // background write may hold the next first beat until the cycle it takes
+  // effect, or the later beats of a packet until after it.
   if (!in_valid_ && !in_queue_.empty()) {
-    if (in_packet_open_ && rng_.chance(gaps_)) {
+    const Beat& next = in_queue_.front();
+    const bool aligning = lite_.active && lite_.background && !lite_.effect_done;
+    const uint64_t handshake = cycle_ + 1;
+    bool hold = false;
+    bool aligned = false;
+    if (aligning && lite_.align == WriteAlign::FirstBeat && next.first) {
+      hold = lite_.effect == 0 || handshake < lite_.effect;
+      aligned = !hold;
+    }
+    if (aligning && lite_.align == WriteAlign::InsidePacket && !next.first && lite_.gate_open) {
+      hold = lite_.effect == 0 || handshake <= lite_.effect;
+    }
+    if (hold) {
+      // waits for the write
+    } else if (!aligned && in_packet_open_ && rng_.chance(gaps_)) {
       cover["input_gap"]++;
-    } else if (!in_packet_open_ && rng_.chance(gaps_)) {
+    } else if (!aligned && !in_packet_open_ && rng_.chance(gaps_)) {
       // idle between packets
     } else {
       in_beat_ = in_queue_.front();
@@ -310,9 +356,9 @@ void Harness::drive_inputs() {
   // Lite channels with random address and data delays
   if (lite_.active) {
     if (lite_.write) {
-      top_->s_axil_awvalid = !lite_.addr_done && lite_.addr_delay == 0;
+      top_->s_axil_awvalid = lite_.gate_open && !lite_.addr_done && lite_.addr_delay == 0;
       top_->s_axil_awaddr = lite_.address;
-      top_->s_axil_wvalid = !lite_.data_done && lite_.data_delay == 0;
+      top_->s_axil_wvalid = lite_.gate_open && !lite_.data_done && lite_.data_delay == 0;
       top_->s_axil_wdata = lite_.data;
       top_->s_axil_wstrb = 0xf;
       top_->s_axil_bready = lite_.addr_done && lite_.data_done ? !rng_.chance(0.3) : 0;
@@ -346,6 +392,7 @@ void Harness::check_reset_outputs() {
 
 void Harness::tick() {
   drive_inputs();
+  context_->time(cycle_ * 2);
   top_->clk = 0;
   top_->eval();
   // Synchronous reset: outputs must be quiet from the second cycle of reset
@@ -382,33 +429,65 @@ void Harness::tick() {
     decodes_.clear(cycle_ - 1);
   }
 
+  // Stalls of the input
+  if (!in_reset_ && top_->s_axis_tvalid && !top_->s_axis_tready) {
+    ++stall_;
+    longest_stall_ = std::max(longest_stall_, stall_);
+    if (in_beat_.packet) {
+      in_beat_.packet->longest_stall = std::max(in_beat_.packet->longest_stall, stall_);
+    }
+  } else {
+    stall_ = 0;
+  }
+
+  // Simulation time counts cycles, so checker messages name the cycle
+  context_->time(cycle_ * 2 + 1);
   top_->clk = 1;
   top_->eval();
   ++cycle_;
 
   if (in_reset_) return;
+  const uint64_t now = cycle_;
 
+  // Events of this cycle in the order the interface gives: records sent
+  // three cycles ago, the register values a read sees, a first beat, then a
+  // write taking effect, then TLAST and the output.
+  while (!sent_.empty() && sent_.front().first <= now) {
+    model_->record_sent(sent_.front().second);
+    sent_.pop_front();
+  }
+  if (lite_.active && !lite_.write && ar_fire) snapshot_registers();
+  const Beat beat = in_beat_;
   if (in_fire) {
     note_progress();
     in_valid_ = false;
-    in_packet_open_ = !in_beat_.last;
-    if (in_beat_.last && in_beat_.seq >= 0) {
-      in_cycle_[{in_beat_.id, static_cast<uint32_t>(in_beat_.seq)}] = cycle_;
-    }
-  }
-  if (out_fire) {
-    note_progress();
-    on_output_beat(out_data, out_last, out_id, out_user);
+    in_packet_open_ = !beat.last;
+    if (beat.first && beat.packet) on_first_beat(beat.packet);
   }
   if (lite_.active) {
     if (lite_.addr_delay > 0) --lite_.addr_delay;
     if (lite_.data_delay > 0) --lite_.data_delay;
     if (lite_.write) {
-      if (aw_fire) lite_.addr_done = true;
-      if (w_fire) lite_.data_done = true;
+      if (aw_fire) {
+        lite_.addr_done = true;
+        lite_.addr_cycle = now;
+      }
+      if (w_fire) {
+        lite_.data_done = true;
+        lite_.data_cycle = now;
+      }
+      if ((aw_fire || w_fire) && lite_.addr_done && lite_.data_done) {
+        lite_.effect = std::max({lite_.addr_cycle, lite_.data_cycle, last_b_cycle_}) + 1;
+      }
+      if (lite_.effect == now && !lite_.effect_done) take_effect();
       if (b_fire) {
         if (b_resp != 0) throw Failure("write response not OKAY at " + hex(lite_.address));
+        if (!lite_.effect_done) {
+          throw Failure("write response of " + hex(lite_.address) + " at cycle " +
+                        std::to_string(now) + " before the write could take effect");
+        }
         lite_.resp_done = true;
+        last_b_cycle_ = now;
       }
     } else {
       if (ar_fire) lite_.addr_done = true;
@@ -419,6 +498,216 @@ void Harness::tick() {
       }
     }
   }
+  if (in_fire && beat.last && beat.packet) on_last_beat(beat.packet);
+  if (out_fire) {
+    note_progress();
+    on_output_beat(out_data, out_last, out_id, out_user);
+  }
+  if (lite_.active && lite_.background && lite_.resp_done) lite_.active = false;
+}
+
+void Harness::snapshot_registers() {
+  lite_.want_config = config_word(model_->written());
+  lite_.want_active = config_word(model_->config());
+  lite_.want_status = (model_->pending() ? KUF_ST_PENDING : 0u) |
+                      (sticky_bad_ ? KUF_ST_BAD_CONFIG : 0u) |
+                      (sticky_full_ ? KUF_ST_EPOCH_FULL : 0u);
+}
+
+void Harness::expect_register(uint32_t address, uint32_t seen) const {
+  const uint32_t checked = KUF_ST_PENDING | KUF_ST_BAD_CONFIG | KUF_ST_EPOCH_FULL;
+  std::string name;
+  uint32_t want = 0;
+  if (address == KUF_REG_CONFIG) {
+    name = "CONFIG";
+    want = lite_.want_config;
+  } else if (address == KUF_REG_ACTIVE) {
+    name = "ACTIVE";
+    want = lite_.want_active;
+  } else if (address == KUF_REG_STATUS) {
+    name = "STATUS (PENDING, BAD_CONFIG, EPOCH_FULL)";
+    want = lite_.want_status;
+    seen &= checked;
+  } else {
+    return;
+  }
+  if (seen != want) {
+    throw Failure(name + " reads " + hex(seen) + ", the model gives " + hex(want) +
+                  " (read at cycle " + std::to_string(cycle_) + ", last CONFIG write " +
+                  kuf::write_result_name(last_config_result_) + ")");
+  }
+}
+
+// First beat: the packet takes the epoch that is current now
+void Harness::on_first_beat(const PacketRef& packet) {
+  const uint64_t opened = model_->newest()->number;
+  const kuf::Config before = model_->config();
+  packet->started = true;
+  packet->first_cycle = cycle_;
+  packet->epoch = model_->begin_packet();
+  open_packet_ = packet;
+  if (trace_) {
+    std::printf("  %llu: first beat, TID %d, epoch %llu\n", static_cast<unsigned long long>(cycle_),
+                packet->stream, static_cast<unsigned long long>(packet->epoch->number));
+  }
+  if (lite_.active && lite_.background && lite_.align == WriteAlign::InsidePacket) {
+    lite_.gate_open = true;
+  }
+  if (model_->newest()->number != opened) {
+    cover[model_->config().same_format(before) ? "epoch_open" : "format_switch"]++;
+  }
+  const kuf::Config& set = packet->epoch->config;
+  if (packet->fate != Fate::Framing &&
+      (set.distance != packet->distance || set.erasure != packet->erasure)) {
+    throw Failure("packet of stream " + std::to_string(packet->stream) +
+                  " was packed for distance " + std::to_string(packet->distance) +
+                  (packet->erasure ? " with" : " without") + " erasure, but its first beat at cycle " +
+                  std::to_string(cycle_) + " carries epoch " + std::to_string(packet->epoch->number) +
+                  " at distance " + std::to_string(set.distance) + " (the case wrote a format "
+                  "change while its packets were on their way)");
+  }
+}
+
+void Harness::on_last_beat(const PacketRef& packet) {
+  packet->done = true;
+  packet->last_cycle = cycle_;
+  if (trace_) {
+    std::printf("  %llu: TLAST, TID %d, seq %u\n", static_cast<unsigned long long>(cycle_),
+                packet->stream, packet->fate == Fate::Accept ? model_->next_seq(packet->stream) : 0u);
+  }
+  if (open_packet_ == packet) open_packet_.reset();
+  switch (packet->fate) {
+    case Fate::Accept:
+      --unpushed_[static_cast<size_t>(packet->stream)];
+      push_packet(packet);
+      break;
+    case Fate::Framing:
+      if (packet->stream < packet->epoch->config.streams) check_end_mark(packet);
+      model_->drop_round(packet->stream, kuf::DropCause::Framing, packet->final, packet->epoch);
+      packet->resolved = true;
+      recent_drops_.push_back(packet);
+      break;
+    case Fate::Unknown:
+      unresolved_.push_back(packet);
+      break;
+  }
+}
+
+void Harness::push_packet(const PacketRef& packet) {
+  packet->seq = model_->next_seq(packet->stream);
+  in_cycle_[{packet->stream, static_cast<uint32_t>(packet->seq)}] = packet->last_cycle;
+  model_->push_round(packet->stream, packet->round, packet->epoch);
+  packet->resolved = true;
+}
+
+// A dropped final packet ends the next window formed after it, and windows
+// form only once the one before has committed. When the model's newest
+// window of the stream ends on the marked round, the block may not have
+// formed it yet, unless the window before it had sent its last record.
+void Harness::check_end_mark(const PacketRef& packet) {
+  if (!packet->final) return;
+  const int stream = packet->stream;
+  if (stream >= kuf::kStreams || model_->next_seq(stream) == 0) return;
+  const uint32_t marked = model_->next_seq(stream) - 1;
+  const std::vector<kuf::WindowStats>& stats = model_->window_stats();
+  const kuf::WindowStats* last = nullptr;
+  const kuf::WindowStats* before = nullptr;
+  for (const kuf::WindowStats& stat : stats) {
+    if (stat.stream != stream) continue;
+    if (last && last->first_seq != stat.first_seq) before = last;
+    last = &stat;
+  }
+  if (!last || last->final || last->first_of_run ||
+      last->first_seq + static_cast<uint32_t>(last->layers) - 1 != marked) {
+    return;
+  }
+  const uint32_t committed = before ? before->first_seq + before->commit_layers - 1 : 0;
+  const auto sent = before ? out_cycle_.find({stream, before->basis == kuf::Basis::Z ? 1 : 0,
+                                               committed})
+                           : out_cycle_.end();
+  if (sent != out_cycle_.end() && sent->second < packet->last_cycle) return;
+  throw Failure("dropped final packet of stream " + std::to_string(stream) + " at cycle " +
+                std::to_string(packet->last_cycle) + " marks round " + std::to_string(marked) +
+                ", the last round of a window that the block may not have formed yet; which "
+                "window it ends depends on decode time");
+}
+
+void Harness::resolve_packet(const PacketRef& packet, bool accepted) {
+  if (!packet->done || packet->resolved) {
+    throw Failure("a packet was classified before its TLAST or twice");
+  }
+  unresolved_.erase(std::remove(unresolved_.begin(), unresolved_.end(), packet), unresolved_.end());
+  if (accepted) {
+    push_packet(packet);
+    return;
+  }
+  check_end_mark(packet);
+  model_->drop_round(packet->stream, kuf::DropCause::Overflow, packet->final, packet->epoch);
+  packet->resolved = true;
+  recent_drops_.push_back(packet);
+}
+
+// A write whose T is this cycle
+void Harness::take_effect() {
+  lite_.effect_done = true;
+  if (lite_.clears_counters) return;
+  if (lite_.address == KUF_REG_CONFIG) {
+    apply_config_write(lite_.data);
+  } else if (lite_.address == KUF_REG_STATUS) {
+    if (lite_.data & KUF_ST_BAD_CONFIG) sticky_bad_ = false;
+    if (lite_.data & KUF_ST_EPOCH_FULL) sticky_full_ = false;
+  }
+}
+
+void Harness::apply_config_write(uint32_t word) {
+  const uint64_t now = cycle_;
+  ++config_writes_;
+  if (open_packet_ && open_packet_->first_cycle == now) cover["write_at_first_beat"]++;
+  if (open_packet_ && open_packet_->first_cycle < now) cover["write_inside_packet"]++;
+  kuf::Config config = kuf::Config::reset_for(build_size());
+  if (!config_of_word(word, config)) {
+    last_config_result_ = kuf::WriteResult::BadConfig;
+    sticky_bad_ = true;
+    cover["config_bad"]++;
+    return;
+  }
+
+  // Drops close to the write and packets not yet classified may free their
+  // epochs on either side of it
+  recent_drops_.erase(std::remove_if(recent_drops_.begin(), recent_drops_.end(),
+                                     [&](const PacketRef& packet) {
+                                       return packet->last_cycle + kDropMargin <= now;
+                                     }),
+                      recent_drops_.end());
+  if (model_->needs_epoch(config)) {
+    std::map<kuf::Epoch*, int> unsure;
+    for (const PacketRef& packet : unresolved_) unsure[packet->epoch.get()]++;
+    std::set<kuf::Epoch*> late;
+    for (const PacketRef& packet : recent_drops_) {
+      if (packet->epoch->carriers == 0) late.insert(packet->epoch.get());
+    }
+    int free_early = 0;
+    for (const auto& item : unsure) free_early += item.first->carriers == item.second ? 1 : 0;
+    const int in_use = model_->epochs_in_use();
+    const bool full_high = in_use + static_cast<int>(late.size()) >= kuf::kEpochs;
+    const bool full_low = in_use - free_early >= kuf::kEpochs;
+    if (full_high != full_low) {
+      throw Failure("CONFIG write at cycle " + std::to_string(now) +
+                    " needs an epoch entry, and whether one is free depends on when a dropped "
+                    "packet frees its epoch, which the interface does not give; the case must "
+                    "keep such writes away from drops");
+    }
+  }
+  last_config_result_ = model_->write_config(config);
+  if (trace_) {
+    std::printf("  %llu: CONFIG %s takes effect, %s, %d epochs in use\n",
+                static_cast<unsigned long long>(now), hex(word).c_str(),
+                kuf::write_result_name(last_config_result_), model_->epochs_in_use());
+  }
+  if (last_config_result_ == kuf::WriteResult::BadConfig) sticky_bad_ = true;
+  if (last_config_result_ == kuf::WriteResult::EpochFull) sticky_full_ = true;
+  const char* names[] = {"config_accepted", "config_bad", "epoch_full"};
+  cover[names[static_cast<int>(last_config_result_)]]++;
 }
 
 void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done) {
@@ -451,6 +740,7 @@ void Harness::idle(int cycles) {
 }
 
 uint32_t Harness::read(uint32_t address, bool immediate) {
+  finish_background();
   lite_ = LiteOp();
   lite_.active = true;
   lite_.write = false;
@@ -463,18 +753,12 @@ uint32_t Harness::read(uint32_t address, bool immediate) {
   }
   lite_.active = false;
   note_progress();
+  expect_register(address, lite_.result);
   return lite_.result;
 }
 
 void Harness::write(uint32_t address, uint32_t data) {
-  lite_ = LiteOp();
-  lite_.active = true;
-  lite_.write = true;
-  lite_.address = address;
-  lite_.data = data;
-  lite_.clears_counters = address == KUF_REG_CTRL && (data & KUF_CTRL_CLR_COUNTERS) != 0;
-  lite_.addr_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
-  lite_.data_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+  start_write(address, data, WriteAlign::None);
   const uint64_t start = cycle_;
   while (!lite_.resp_done) {
     tick();
@@ -482,6 +766,44 @@ void Harness::write(uint32_t address, uint32_t data) {
   }
   lite_.active = false;
   note_progress();
+}
+
+void Harness::write_background(uint32_t address, uint32_t data, WriteAlign align) {
+  start_write(address, data, align);
+  lite_.background = true;
+}
+
+// Aligned writes offer AW and W together with no delay, so that T is the
+// cycle after their handshake
+void Harness::start_write(uint32_t address, uint32_t data, WriteAlign align) {
+  finish_background();
+  lite_ = LiteOp();
+  lite_.active = true;
+  lite_.write = true;
+  lite_.align = align;
+  lite_.address = address;
+  lite_.data = data;
+  lite_.clears_counters = address == KUF_REG_CTRL && (data & KUF_CTRL_CLR_COUNTERS) != 0;
+  lite_.gate_open = align != WriteAlign::InsidePacket;
+  if (align == WriteAlign::None) {
+    lite_.addr_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+    lite_.data_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+  }
+}
+
+void Harness::finish_background() {
+  while (lite_.active && lite_.background) {
+    tick();
+    check_watchdog("a background write waits for its packet");
+  }
+}
+
+void Harness::verify_config() {
+  finish_background();
+  read(KUF_REG_STATUS);
+  read(KUF_REG_CONFIG);
+  read(KUF_REG_ACTIVE);
+  config_verified_ = config_writes_;
 }
 
 void Harness::reset_block(int cycles, bool mid_traffic) {
@@ -498,6 +820,16 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
   out_open_ = false;
   out_rec_ = OutRecord();
   lite_ = LiteOp();
+  last_b_cycle_ = 0;
+  sticky_bad_ = false;
+  sticky_full_ = false;
+  stall_ = 0;
+  sent_.clear();
+  recent_drops_.clear();
+  unresolved_.clear();
+  unpushed_.fill(0);
+  open_packet_.reset();
+  run_masks_.clear();
   in_cycle_.clear();
   out_cycle_.clear();
   runs_.clear();
@@ -513,8 +845,18 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
   note_progress();
 }
 
-void Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final,
-                             int64_t seq) {
+PacketRef Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final,
+                                  Fate fate, const kuf::RoundInput* round, int distance,
+                                  bool erasure) {
+  PacketRef packet = std::make_shared<Packet>();
+  packet->stream = stream;
+  packet->final = final;
+  packet->fate = fate;
+  if (round) packet->round = *round;
+  packet->distance = distance;
+  packet->erasure = erasure;
+  if (fate != Fate::Framing && !round) throw Failure("a well-formed packet needs its round");
+  if (fate == Fate::Accept) ++unpushed_.at(static_cast<size_t>(stream));
   for (size_t i = 0; i < words.size(); ++i) {
     Beat beat;
     beat.data = words[i];
@@ -522,9 +864,10 @@ void Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words, boo
     beat.id = stream;
     beat.user = beat.last && final ? 1 : (rng_.below(2) && !beat.last ? 1 : 0);
     beat.first = i == 0;
-    beat.seq = seq;
+    beat.packet = packet;
     in_queue_.push_back(beat);
   }
+  return packet;
 }
 
 void Harness::wait_input_idle() {
@@ -540,7 +883,10 @@ void Harness::send_partial(int beats) {
   wait_input_idle();
 }
 
-void Harness::note_run_start(int stream, uint32_t seq) { run_starts_.insert({stream, seq}); }
+void Harness::note_run_start(int stream, uint32_t seq) {
+  run_starts_.insert({stream, seq});
+  run_masks_[{stream, seq}] = {0, 0};
+}
 
 void Harness::on_output_beat(uint64_t data, bool last, int id, int user) {
   if (!out_open_) {
@@ -664,12 +1010,37 @@ void Harness::compare_record(const OutRecord& rec) {
   note_record_timing(rec, seq);
   ++records_checked;
 
-  // Residual syndrome at the end of a checked run
+  // The model frees the round's epoch three cycles after its last beat
+  sent_.push_back({rec.last_cycle + 3, want});
+  if (trace_) {
+    std::printf("  %llu: record sent, stream %d, basis %d, seq %u%s\n",
+                static_cast<unsigned long long>(rec.last_cycle), rec.stream, rec.basis, seq,
+                want.last_basis ? ", last basis" : "");
+  }
+
+  // Mask records of the run the round belongs to
+  auto run = run_masks_.upper_bound({rec.stream, seq});
+  if (run != run_masks_.begin()) {
+    --run;
+    if (run->first.first == rec.stream && !want.logical) run->second[rec.basis]++;
+  }
+
+  // Residual syndrome at the end of a checked run, when every round of it
+  // has a mask record in this basis (a basis or output change inside the run
+  // leaves gaps, and that basis is then not checked)
   for (auto it = runs_.begin(); it != runs_.end(); ++it) {
-    if (it->stream != rec.stream || it->final_seq != seq || want.logical) continue;
-    const Code code(it->distance);
+    if (it->stream != rec.stream || it->final_seq != seq) continue;
     const bool x_basis = rec.basis == 0;
     if (x_basis ? !it->check_x : !it->check_z) continue;
+    if (x_basis) it->check_x = false;
+    else it->check_z = false;
+    auto masks = run_masks_.find({it->stream, it->first_seq});
+    const uint32_t rounds = it->final_seq - it->first_seq + 1;
+    if (masks == run_masks_.end() || masks->second[rec.basis] != rounds) {
+      ++runs_skipped;
+      continue;
+    }
+    const Code code(it->distance);
     const std::vector<uint8_t>& truth = x_basis ? it->z_errors : it->x_errors;
     for (int k = 0; k < code.stabilizers; ++k) {
       uint8_t syndrome = 0;
@@ -682,9 +1053,8 @@ void Harness::compare_record(const OutRecord& rec) {
                       std::to_string(k) + ": " + where.str());
       }
     }
-    if (x_basis) it->check_x = false;
-    else it->check_z = false;
     ++runs_checked;
+    cover["residual"]++;
   }
   runs_.erase(std::remove_if(runs_.begin(), runs_.end(),
                              [](const RunCheck& run) { return !run.check_x && !run.check_z; }),
@@ -798,6 +1168,10 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
 }
 
 void Harness::drain(uint64_t limit) {
+  finish_background();
+  if (!unresolved_.empty()) {
+    throw Failure("a packet whose fate the case did not classify is still open");
+  }
   const uint64_t start = cycle_;
   for (;;) {
     bool pending = out_open_;

@@ -3,6 +3,7 @@
 #define KUF_TB_H
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -28,6 +29,9 @@ namespace tb {
 #define KUF_TB_MAX_WINDOW 34
 #endif
 inline kuf::BuildSize build_size() { return kuf::BuildSize{KUF_TB_MAX_DISTANCE, KUF_TB_MAX_WINDOW}; }
+
+// CONFIG word of a set
+uint32_t config_word(const kuf::Config& config);
 
 // Any mismatch, protocol fault or time-out
 class Failure : public std::runtime_error {
@@ -91,14 +95,39 @@ class StreamSource {
 
 std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure);
 
+// What the case expects of a packet: accepted, dropped for framing, or
+// classified later from DROP_OVF (and cut by a reset if never classified)
+enum class Fate : uint8_t { Accept, Framing, Unknown };
+
+struct Packet {
+  int stream = 0;  // TID
+  bool final = false;
+  Fate fate = Fate::Accept;
+  kuf::RoundInput round;
+  int distance = 0;  // format the packet was packed for
+  bool erasure = false;
+  kuf::EpochRef epoch;  // taken when its first beat is accepted
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+  bool started = false;
+  bool done = false;      // TLAST accepted
+  bool resolved = false;  // pushed to the model or dropped there
+  int64_t seq = -1;       // sequence number the model gave the round
+  uint64_t longest_stall = 0;
+};
+using PacketRef = std::shared_ptr<Packet>;
+
 struct Beat {
   uint64_t data = 0;
   bool last = false;
   int id = 0;
   int user = 0;
   bool first = false;
-  int64_t seq = -1;  // sequence number the model gave the round, -1 when dropped
+  PacketRef packet;
 };
+
+// Where a background CONFIG write lands against the next packet
+enum class WriteAlign : uint8_t { None, FirstBeat, InsidePacket };
 
 struct OutRecord {
   int stream = 0;
@@ -168,16 +197,35 @@ class Harness {
   uint64_t cycle() const { return cycle_; }
   uint64_t cycles_since_reset() const { return cycle_ - reset_end_cycle_; }
 
-  // AXI4-Lite master
+  // AXI4-Lite master. Reads of STATUS, CONFIG and ACTIVE are compared with
+  // the model as it stood when the read address was accepted.
   uint32_t read(uint32_t address, bool immediate = false);
   void write(uint32_t address, uint32_t data);
+  // A write that runs beside the input while the case goes on
+  void write_background(uint32_t address, uint32_t data, WriteAlign align);
+  void finish_background();
+  bool background_busy() const { return lite_.active && lite_.background; }
+
+  // CONFIG writes: outcome of the last one, and reads of STATUS, CONFIG and ACTIVE after it
+  kuf::WriteResult last_config_result() const { return last_config_result_; }
+  uint64_t config_writes() const { return config_writes_; }
+  void verify_config();
+  uint64_t config_writes_verified() const { return config_verified_; }
 
   // AXI4-Stream input
-  void enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final, int64_t seq);
+  PacketRef enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final, Fate fate,
+                           const kuf::RoundInput* round, int distance, bool erasure);
+  // Sequence number the next accepted packet of a stream will take
+  uint32_t expected_seq(int stream) const { return model_->next_seq(stream) + unpushed_[stream]; }
+  // Hands a packet of unknown fate to the model once the case knows it
+  void resolve_packet(const PacketRef& packet, bool accepted);
   void wait_input_idle();
   // Sends the first beats of the queued packet and drops the rest of it
   void send_partial(int beats);
   bool input_idle() const { return in_queue_.empty() && !in_valid_; }
+  // Longest run of cycles with s_axis_tvalid high and s_axis_tready low
+  uint64_t longest_input_stall() const { return longest_stall_; }
+  void clear_input_stall() { longest_stall_ = 0; }
 
   // Output side
   void set_backpressure(double p) { backpressure_ = p; }
@@ -217,6 +265,7 @@ class Harness {
   void note_run_start(int stream, uint32_t seq);
   void compute_latency();
   int runs_checked = 0;
+  int runs_skipped = 0;
 
   // Windows in the order their first records left, which is the service order
   const std::vector<WindowTiming>& service_order() const { return service_; }
@@ -230,6 +279,14 @@ class Harness {
   void on_output_beat(uint64_t data, bool last, int id, int user);
   void compare_record(const OutRecord& rec);
   void check_reset_outputs();
+  void on_first_beat(const PacketRef& packet);
+  void on_last_beat(const PacketRef& packet);
+  void push_packet(const PacketRef& packet);
+  void start_write(uint32_t address, uint32_t data, WriteAlign align);
+  void check_end_mark(const PacketRef& packet);
+  void take_effect();
+  void apply_config_write(uint32_t word);
+  void expect_register(uint32_t address, uint32_t seen) const;
   void check_window(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder);
   void note_progress() { last_progress_ = cycle_; }
   void check_watchdog(const char* what);
@@ -244,6 +301,7 @@ class Harness {
   uint64_t watchdog_ = 200000;
   bool in_reset_ = false;
   int reset_cycles_ = 0;
+  bool trace_ = false;  // +trace: one line per packet, write and record
 
   // Input driver
   std::deque<Beat> in_queue_;
@@ -251,6 +309,12 @@ class Harness {
   Beat in_beat_;
   bool in_packet_open_ = false;
   double gaps_ = 0.0;
+  PacketRef open_packet_;  // first beat accepted, TLAST not yet
+  std::vector<PacketRef> recent_drops_;  // dropped packets near a write
+  std::vector<PacketRef> unresolved_;
+  std::array<uint32_t, kuf::kStreams> unpushed_{};  // queued packets expected to be accepted
+  uint64_t stall_ = 0;
+  uint64_t longest_stall_ = 0;
 
   // Output monitor
   double backpressure_ = 0.0;
@@ -272,7 +336,30 @@ class Harness {
     uint32_t result = 0;
     bool clears_counters = false;
     bool clear_seen = false;
+    bool background = false;
+    WriteAlign align = WriteAlign::None;
+    bool gate_open = true;        // AW and W may be offered
+    uint64_t effect = 0;          // cycle T of the write, 0 until both handshakes are done
+    bool effect_done = false;
+    uint64_t addr_cycle = 0;
+    uint64_t data_cycle = 0;
+    // Registers as they stood when the read address was accepted
+    uint32_t want_config = 0;
+    uint32_t want_active = 0;
+    uint32_t want_status = 0;
   } lite_;
+  uint64_t last_b_cycle_ = 0;
+
+  // Register state the model and the writes give
+  bool sticky_bad_ = false;
+  bool sticky_full_ = false;
+  kuf::WriteResult last_config_result_ = kuf::WriteResult::Accepted;
+  uint64_t config_writes_ = 0;
+  uint64_t config_verified_ = 0;
+  void snapshot_registers();
+
+  // Records sent, handed to the model three cycles later as the write rule says
+  std::deque<std::pair<uint64_t, kuf::Record>> sent_;
   DecodeTrack decodes_;
 
   // Timing of rounds and records for latency
@@ -290,6 +377,7 @@ class Harness {
   // Harness frames from the output masks, per stream and Pauli (0 X, 1 Z)
   std::vector<uint8_t> frames_[kuf::kStreams][2];
   std::set<std::pair<int, uint32_t>> run_starts_;
+  std::map<std::pair<int, uint32_t>, std::array<uint32_t, 2>> run_masks_;
   std::vector<RunCheck> runs_;
 };
 

@@ -48,9 +48,7 @@ class CaseRunner {
                         const std::vector<int>& fallback) const;
 
   kuf::Config parse_config(const Step& step, const kuf::Config& base) const;
-  uint32_t config_word(const kuf::Config& config) const;
-  void write_config(const kuf::Config& config);
-  void maybe_switch_format();
+  void step_config(const Step& step);
   kuf::RoundInput make_round(int stream, bool final, bool allfire);
   void send_round(int stream, bool final, bool allfire, bool read_id_first,
                   const kuf::RoundInput* given = nullptr);
@@ -76,10 +74,7 @@ class CaseRunner {
   std::vector<Step> steps_;
   uint64_t seed_ = 1;
   std::unique_ptr<Harness> tb_;
-  kuf::Config active_ = kuf::Config::reset_for(tb::build_size());
-  kuf::Config pending_;
-  bool has_pending_ = false;
-  bool config_dirty_ = false;
+  uint32_t round_period_ = KUF_ROUND_PERIOD_RESET;
   bool stagger_rule_ = false;
   tb::NoiseParams noise_;
   StreamState streams_[kuf::kStreams];
@@ -201,51 +196,46 @@ kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) 
   return config;
 }
 
-uint32_t CaseRunner::config_word(const kuf::Config& config) const {
-  return KUF_CFG_VALUE(config.distance, config.window, static_cast<unsigned>(config.basis),
-                       config.code_capacity, config.erasure, config.streams,
-                       config.logical_output);
-}
-
-void CaseRunner::write_config(const kuf::Config& config) {
+// A CONFIG write, at once or beside the packets that follow (at=first_beat:
+// it takes effect in the cycle the next first beat is accepted, at=inside:
+// between that first beat and its TLAST). expect= states the outcome the
+// case is built for, which the model must give.
+void CaseRunner::step_config(const Step& step) {
+  const kuf::Config config = parse_config(step, tb_->model().written());
+  const uint32_t word = tb::config_word(config);
+  const std::string at = arg(step, "at", "");
+  const std::string want = arg(step, "expect", "");
+  if (!want.empty() && want != "accepted" && want != "epoch_full" && want != "bad_config") {
+    throw Failure("expect= takes accepted, epoch_full or bad_config");
+  }
+  const kuf::WriteResult wanted = want == "epoch_full"   ? kuf::WriteResult::EpochFull
+                                  : want == "bad_config" ? kuf::WriteResult::BadConfig
+                                                         : kuf::WriteResult::Accepted;
   tb_->wait_input_idle();
-  const uint32_t before = tb_->read(KUF_REG_STATUS);
-  tb_->write(KUF_REG_CONFIG, config_word(config));
-  expect(tb_->model().write_config(config), "the model refuses a set the case calls valid");
-  const uint32_t status = tb_->read(KUF_REG_STATUS);
-  expect(!(status & KUF_ST_BAD_CONFIG) || (before & KUF_ST_BAD_CONFIG),
-         "valid CONFIG write raised BAD_CONFIG, value " + std::to_string(config_word(config)));
-  expect(tb_->read(KUF_REG_CONFIG) == config_word(config), "CONFIG does not read back the set");
-  if (!config.same_format(active_)) {
-    pending_ = config;
-    has_pending_ = true;
-    expect((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0 || !has_pending_,
-           "STATUS.PENDING is low after a format change was written");
-  } else {
-    const uint32_t keep_period = active_.round_period;
-    active_ = config;
-    active_.round_period = keep_period;
-    has_pending_ = false;
-    expect((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) == 0,
-           "STATUS.PENDING is high after a set without format change");
-    expect(tb_->read(KUF_REG_ACTIVE) == config_word(active_),
-           "ACTIVE does not show an in-place update");
+  if (!at.empty()) {
+    if (at != "first_beat" && at != "inside") throw Failure("at= takes first_beat or inside");
+    expect(want.empty(), "expect= needs a config step without at=, use check_config");
+    tb_->write_background(KUF_REG_CONFIG, word,
+                          at == "first_beat" ? tb::WriteAlign::FirstBeat
+                                             : tb::WriteAlign::InsidePacket);
+    return;
   }
-  for (StreamState& stream : streams_) {
-    if (stream.run_open) config_dirty_ = true;
+  const uint32_t config_before = tb_->read(KUF_REG_CONFIG);
+  const uint32_t active_before = tb_->read(KUF_REG_ACTIVE);
+  const uint32_t pending_before = tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING;
+  tb_->write(KUF_REG_CONFIG, word);
+  tb_->verify_config();
+  const kuf::WriteResult result = tb_->last_config_result();
+  if (!want.empty()) {
+    expect(result == wanted, std::string("CONFIG write: the model gives ") +
+                                 kuf::write_result_name(result) + ", the case expects " + want);
   }
-}
-
-void CaseRunner::maybe_switch_format() {
-  if (!has_pending_) return;
-  for (const StreamState& stream : streams_) {
-    if (stream.run_open) return;
+  if (result != kuf::WriteResult::Accepted) {
+    expect(tb_->read(KUF_REG_CONFIG) == config_before &&
+               tb_->read(KUF_REG_ACTIVE) == active_before &&
+               (tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) == pending_before,
+           "a refused CONFIG write changed CONFIG, ACTIVE or STATUS.PENDING");
   }
-  const uint32_t period = active_.round_period;
-  active_ = pending_;
-  active_.round_period = period;
-  has_pending_ = false;
-  tb_->cover["format_switch"]++;
 }
 
 kuf::RoundInput CaseRunner::make_round(int stream, bool final, bool allfire) {
@@ -261,14 +251,13 @@ void CaseRunner::start_run_bookkeeping(int stream, uint32_t seq) {
   state.run_open = true;
   state.run_clean = true;
   state.run_first_seq = seq;
-  config_dirty_ = false;
   tb_->note_run_start(stream, seq);
 }
 
 void CaseRunner::close_run(int stream, uint32_t final_seq, bool perfect) {
   StreamState& state = streams_[stream];
   state.run_open = false;
-  if (!state.run_clean || !perfect || config_dirty_) return;
+  if (!state.run_clean || !perfect) return;
   Harness::RunCheck check;
   check.stream = stream;
   check.first_seq = state.run_first_seq;
@@ -276,8 +265,8 @@ void CaseRunner::close_run(int stream, uint32_t final_seq, bool perfect) {
   check.distance = state.source.distance();
   check.x_errors = state.source.x_errors();
   check.z_errors = state.source.z_errors();
-  check.check_x = active_.basis != kuf::Basis::Z;
-  check.check_z = active_.basis != kuf::Basis::X;
+  check.check_x = true;
+  check.check_z = true;
   tb_->expect_run(check);
 }
 
@@ -287,18 +276,23 @@ static int stagger_of(Harness& tb, int stream) {
   return static_cast<int>(KUF_STAGGER_K(tb.read(KUF_REG_STAGGER), stream));
 }
 
+// A run starts once the input is idle, so the model knows the format its
+// first packet will carry, and the round is handed to the model at its TLAST
 void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_first,
                             const kuf::RoundInput* given) {
   StreamState& state = streams_[stream];
   const bool start = !state.run_open;
   if (start) {
-    maybe_switch_format();
-    state.source.start_run(active_.distance, active_.erasure);
+    tb_->wait_input_idle();
+    const kuf::Config& format = tb_->model().next_packet_config();
+    state.source.start_run(format.distance, format.erasure);
+    start_run_bookkeeping(stream, tb_->model().next_seq(stream));
   }
   const kuf::RoundInput round = given ? *given : make_round(stream, final, allfire);
-  const uint32_t seq = tb_->model().next_seq(stream);
-  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, active_.erasure), final,
-                      seq);
+  const int distance = state.source.distance();
+  const bool erasure = !round.erasure.empty();
+  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
+                      tb::Fate::Accept, &round, distance, erasure);
   if (read_id_first) {
     expect(tb_->read(KUF_REG_ID, true) == KUF_ID_VALUE,
            "ID read in the first cycle after reset returns a wrong value");
@@ -307,48 +301,52 @@ void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_f
     tb_->wait_input_idle();
     const uint64_t sent = tb_->cycles_since_reset();
     const int k = stagger_of(*tb_, stream);
-    const int half = active_.window / 2;
+    const kuf::EpochRef epoch = tb_->model().newest_round_epoch(stream);
+    const int window = epoch ? epoch->config.window : tb_->model().config().window;
+    const int half = window / 2;
     expect(k >= 0 && k < half, "STAGGER k " + std::to_string(k) + " of stream " +
                                    std::to_string(stream) + " is not below W/2");
     if (stagger_rule_) {
       // Rule of the specification against the shared round count
       bool match = false;
       for (uint64_t t = sent > 2 ? sent - 2 : 0; t <= sent + 64 && !match; ++t) {
-        const int g = static_cast<int>((t / active_.round_period) % half);
-        const int offset = stream * active_.window / 8;
+        const int g = static_cast<int>((t / round_period_) % half);
+        const int offset = stream * window / 8;
         const int want = ((g - offset) % half + half) % half;
         match = want == k;
       }
       // Recorded and reported at the end, so the rest of the case still runs
       if (!match) {
         deferred_.push_back("STAGGER k " + std::to_string(k) + " of stream " +
-                            std::to_string(stream) + " (W " + std::to_string(active_.window) +
-                            ", period " + std::to_string(active_.round_period) +
+                            std::to_string(stream) + " (W " + std::to_string(window) +
+                            ", period " + std::to_string(round_period_) +
                             ") does not follow the shared round count, first round sent " +
                             std::to_string(sent) + " cycles after reset");
       }
     }
     tb_->cover[k > 0 ? "staggered_first" : "unstaggered_first"]++;
-    tb_->model().force_stagger(stream, k);
-    start_run_bookkeeping(stream, seq);
+    if (!final) tb_->model().set_stagger(stream, k);
   }
-  tb_->model().push_round(stream, round);
-  expect(tb_->model().config().distance == active_.distance,
-         "harness and model disagree on the active distance");
-  if (final && !given) close_run(stream, seq, !allfire);
+  if (final && !given) close_run(stream, tb_->expected_seq(stream) - 1, !allfire);
   if (final && given) state.run_open = false;
 }
 
+// The fate of the round is read from DROP_OVF once it has passed ingest
 bool CaseRunner::send_round_confirmed(int stream, bool final) {
   StreamState& state = streams_[stream];
   const bool start = !state.run_open;
+  tb_->wait_input_idle();
   if (start) {
-    maybe_switch_format();
-    state.source.start_run(active_.distance, active_.erasure);
+    const kuf::Config& format = tb_->model().next_packet_config();
+    state.source.start_run(format.distance, format.erasure);
   }
   const kuf::RoundInput round = make_round(stream, final, false);
-  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, active_.erasure), final,
-                      -1);
+  const int distance = state.source.distance();
+  const bool erasure = !round.erasure.empty();
+  const uint32_t seq = tb_->model().next_seq(stream);
+  const tb::PacketRef packet =
+      tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
+                          tb::Fate::Unknown, &round, distance, erasure);
   tb_->wait_input_idle();
   tb_->idle(300);
   const uint32_t overflow = tb_->read(KUF_REG_DROP_OVF);
@@ -356,7 +354,7 @@ bool CaseRunner::send_round_confirmed(int stream, bool final) {
     expect(overflow == last_overflow_ + 1, "DROP_OVF moved by more than one for one round");
     last_overflow_ = overflow;
     tb_->cover["drop_overflow"]++;
-    tb_->model().drop_round(stream, kuf::DropCause::Overflow, final);
+    tb_->resolve_packet(packet, false);
     state.run_clean = false;
     if (final) {
       tb_->cover["dropped_final"]++;
@@ -364,13 +362,12 @@ bool CaseRunner::send_round_confirmed(int stream, bool final) {
     }
     return true;
   }
-  const uint32_t seq = tb_->model().next_seq(stream);
+  if (start) start_run_bookkeeping(stream, seq);
+  tb_->resolve_packet(packet, true);
   if (start) {
     const int k = stagger_of(*tb_, stream);
-    tb_->model().force_stagger(stream, k);
-    start_run_bookkeeping(stream, seq);
+    if (!final) tb_->model().set_stagger(stream, k);
   }
-  tb_->model().push_round(stream, round);
   if (final) close_run(stream, seq, true);
   return false;
 }
@@ -529,24 +526,26 @@ void CaseRunner::step_bad_packet(const Step& step) {
   const int stream = static_cast<int>(number(step, "stream", 0));
   const std::string kind = arg(step, "kind", "short");
   const bool final = number(step, "final", 0) != 0;
-  tb::Code code(active_.distance);
-  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(active_.erasure)));
+  tb_->wait_input_idle();
+  const kuf::Config format = tb_->model().next_packet_config();
+  tb::Code code(format.distance);
+  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(format.erasure)));
   for (uint64_t& word : words) word = tb_->rng().next();
   int tid = stream;
   if (kind == "short") words.pop_back();
   else if (kind == "long") words.push_back(tb_->rng().next());
-  else if (kind == "stream") tid = active_.streams + static_cast<int>(number(step, "above", 0));
+  else if (kind == "stream") tid = format.streams + static_cast<int>(number(step, "above", 0));
   else throw Failure("unknown bad packet kind " + kind);
   if (words.empty()) words.push_back(0);
   const uint32_t before = tb_->read(KUF_REG_DROP_FRAME);
-  tb_->enqueue_packet(tid, words, final, -1);
+  tb_->enqueue_packet(tid, words, final, tb::Fate::Framing, nullptr, format.distance,
+                      format.erasure);
   tb_->wait_input_idle();
   tb_->idle(100);
   expect(tb_->read(KUF_REG_DROP_FRAME) == before + 1,
          "DROP_FRAME did not count a " + kind + " packet");
   expect((tb_->read(KUF_REG_STATUS) & KUF_ST_FRAMING) != 0, "STATUS.FRAMING is not set");
   tb_->cover["drop_framing"]++;
-  tb_->model().drop_round(tid, kuf::DropCause::Framing, final);
   if (tid < kuf::kStreams) {
     streams_[tid].run_clean = false;
     if (final) {
@@ -565,9 +564,12 @@ void CaseRunner::step_bad_config(const Step& step) {
   const uint32_t active_before = tb_->read(KUF_REG_ACTIVE);
   const uint32_t pending_before = tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING;
   tb_->write(KUF_REG_CONFIG, value);
+  tb_->verify_config();
   const uint32_t status = tb_->read(KUF_REG_STATUS);
   char text[64];
   std::snprintf(text, sizeof text, "0x%08x", value);
+  expect(tb_->last_config_result() == kuf::WriteResult::BadConfig,
+         std::string("the model accepts CONFIG ") + text + " that the case calls invalid");
   expect((status & KUF_ST_BAD_CONFIG) != 0, std::string("CONFIG ") + text + " was not refused");
   expect(tb_->read(KUF_REG_CONFIG) == config_before,
          std::string("refused CONFIG ") + text + " changed CONFIG");
@@ -575,18 +577,6 @@ void CaseRunner::step_bad_config(const Step& step) {
          std::string("refused CONFIG ") + text + " changed ACTIVE");
   expect((status & KUF_ST_PENDING) == pending_before,
          std::string("refused CONFIG ") + text + " changed STATUS.PENDING");
-
-  // The model must refuse it as well where its fields can hold the value
-  const unsigned basis = (value & KUF_CFG_BASIS_MASK) >> KUF_CFG_BASIS_SHIFT;
-  if (basis < 3) {
-    kuf::Config config;
-    config.distance = static_cast<int>(value & KUF_CFG_DIST_MASK);
-    config.window = static_cast<int>((value & KUF_CFG_WIN_MASK) >> KUF_CFG_WIN_SHIFT);
-    config.basis = static_cast<kuf::Basis>(basis);
-    config.streams = static_cast<int>((value & KUF_CFG_STREAMS_MASK) >> KUF_CFG_STREAMS_SHIFT) + 1;
-    expect(!tb_->model().write_config(config),
-           std::string("the model accepts CONFIG ") + text + " that the case calls invalid");
-  }
   tb_->cover["bad_config"]++;
 }
 
@@ -595,6 +585,8 @@ void CaseRunner::step_irq() {
   tb_->write(KUF_REG_STATUS, KUF_ST_STICKY_MASK);
   tb_->write(KUF_REG_IRQ_MASK, 0);
   tb_->write(KUF_REG_CONFIG, KUF_CFG_VALUE(4, 8, 0, 0, 0, 1, 0));
+  tb_->verify_config();
+  expect(tb_->last_config_result() == kuf::WriteResult::BadConfig, "distance 4 accepted");
   tb_->idle(3);
   expect(!tb_->irq(), "irq is high with IRQ_MASK 0");
   tb_->write(KUF_REG_IRQ_MASK, KUF_ST_BAD_CONFIG);
@@ -612,9 +604,7 @@ void CaseRunner::step_reset(const Step& step) {
   const int cycles = static_cast<int>(number(step, "cycles", 4));
   tb_->reset_block(cycles, true);
   tb_->new_model(kuf::Config::reset_for(tb::build_size()));
-  active_ = kuf::Config::reset_for(tb::build_size());
-  has_pending_ = false;
-  config_dirty_ = false;
+  round_period_ = KUF_ROUND_PERIOD_RESET;
   last_overflow_ = 0;
   counter_base_ = CounterBase();
   for (StreamState& stream : streams_) {
@@ -779,7 +769,8 @@ void CaseRunner::report_breakdown(uint64_t target) const {
 
 // Shots of d noisy rounds and a perfect final round, as many as the budget allows
 void CaseRunner::step_accuracy(const Step& step) {
-  const kuf::Config& config = has_pending_ ? pending_ : active_;
+  tb_->wait_input_idle();
+  const kuf::Config config = tb_->model().next_packet_config();
   const int d = config.distance;
   const double p = real(step, "p", 0.005);
   const long shots = number(step, "shots", 50000);
@@ -809,7 +800,7 @@ void CaseRunner::step_accuracy(const Step& step) {
     uint32_t first_seq = 0;
     for (int r = 0; r <= d; ++r) {
       const kuf::RoundInput round = source.round(r == d);
-      if (r == 0) first_seq = tb_->model().next_seq(0);
+      if (r == 0) first_seq = tb_->expected_seq(0);
       send_round(0, r == d, false, false, &round);
     }
     Harness::RunCheck check;
@@ -935,9 +926,7 @@ void CaseRunner::check_state() {
     expect(tb_->read(KUF_REG_WORST_CYC) > 0, "WORST_CYC is 0 after decoded windows");
     expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
   }
-  expect(tb_->read(KUF_REG_ACTIVE) == config_word(active_), "ACTIVE differs from the expected epoch");
-  expect(((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0) == has_pending_,
-         "STATUS.PENDING differs from the expected state");
+  tb_->verify_config();
 }
 
 void CaseRunner::execute(const Step& step) {
@@ -951,13 +940,26 @@ void CaseRunner::execute(const Step& step) {
   } else if (name == "stagger_rule") {
     stagger_rule_ = true;
   } else if (name == "config") {
-    write_config(parse_config(step, has_pending_ ? pending_ : active_));
+    step_config(step);
+  } else if (name == "check_config") {
+    tb_->verify_config();
+  } else if (name == "input_stall") {
+    // Longest input stall since the last such step, against a bound of the case
+    const uint64_t below = static_cast<uint64_t>(number(step, "below", 64));
+    tb_->wait_input_idle();
+    std::printf("  longest input stall %llu cycles\n",
+                static_cast<unsigned long long>(tb_->longest_input_stall()));
+    expect(tb_->longest_input_stall() < below,
+           "s_axis_tready stayed low for " + std::to_string(tb_->longest_input_stall()) +
+               " cycles against a packet, the case allows fewer than " + std::to_string(below));
+    tb_->clear_input_stall();
   } else if (name == "period") {
     const uint32_t period = static_cast<uint32_t>(number(step, "cycles", 575));
     tb_->write(KUF_REG_ROUND_PERIOD, period);
     expect(tb_->read(KUF_REG_ROUND_PERIOD) == period, "ROUND_PERIOD does not read back");
     // The register keeps 0, but the round timer and the model count it as 1
-    active_.round_period = std::max<uint32_t>(period, 1);
+    round_period_ = std::max<uint32_t>(period, 1);
+    tb_->model().set_round_period(round_period_);
   } else if (name == "noise") {
     noise_.data = real(step, "data", 0.0);
     noise_.meas = real(step, "meas", 0.0);
@@ -1009,7 +1011,7 @@ void CaseRunner::execute(const Step& step) {
     const bool want = number(step, "value", 1) != 0;
     expect(((tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) != 0) == want,
            "STATUS.PENDING differs from the case");
-    expect(has_pending_ == want, "the case and the harness disagree on a pending set");
+    expect(tb_->model().pending() == want, "the case and the model disagree on a pending set");
   } else if (name == "error") {
     // Applied before the next round; a new run starts from no error
     const int stream = static_cast<int>(number(step, "stream", 0));
@@ -1021,7 +1023,10 @@ void CaseRunner::execute(const Step& step) {
     tb_->wait_input_idle();
     std::vector<uint64_t> words;
     for (int i = 0; i <= beats; ++i) words.push_back(tb_->rng().next());
-    tb_->enqueue_packet(static_cast<int>(number(step, "stream", 0)), words, false, -1);
+    const kuf::Config format = tb_->model().next_packet_config();
+    kuf::RoundInput cut;
+    tb_->enqueue_packet(static_cast<int>(number(step, "stream", 0)), words, false,
+                        tb::Fate::Unknown, &cut, format.distance, format.erasure);
     tb_->send_partial(beats);
   } else if (name == "expect_observables") {
     tb_->wait_input_idle();
@@ -1049,6 +1054,7 @@ int CaseRunner::run() {
     }
     tb_->wait_input_idle();
     tb_->drain(drain_limit_);
+    if (tb_->config_writes_verified() != tb_->config_writes()) tb_->verify_config();
     for (const std::string& text : deferred_) std::printf("  %s\n", text.c_str());
     if (!deferred_.empty()) throw Failure(std::to_string(deferred_.size()) + " deferred failures");
     for (const std::string& name : required_cover_) {
@@ -1064,9 +1070,12 @@ int CaseRunner::run() {
   for (const auto& item : tb_->cover) {
     std::printf(" %s=%llu", item.first.c_str(), static_cast<unsigned long long>(item.second));
   }
-  std::printf("\n  %llu records and %llu windows checked, %d runs with a clean residual, %llu cycles\n",
+  std::printf("\n  %llu records and %llu windows checked, %d runs with a clean residual "
+              "(%d run bases without a mask record for every round), %llu CONFIG writes, "
+              "%llu cycles\n",
               static_cast<unsigned long long>(tb_->records_checked),
               static_cast<unsigned long long>(tb_->windows_checked), tb_->runs_checked,
+              tb_->runs_skipped, static_cast<unsigned long long>(tb_->config_writes()),
               static_cast<unsigned long long>(tb_->cycle()));
   std::printf("PASS %s\n", path_.c_str());
   return 0;

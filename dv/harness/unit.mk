@@ -96,11 +96,16 @@ HARNESS_TESTS := test-top-smoke test-top-dist-small test-top-dist-large test-top
 harness: $(HARNESS_BIN)
 
 # Each case runs in a folder of its own (case.build) under the target's runs:
-# binary, build name, case names, arguments
+# binary, build name, case names, arguments. Every case runs even after a
+# failure, with a line of its own, and the target fails at the end if any did.
 define harness_cases
 	@rm -rf $(RUNS)/$@
-	@$(foreach case,$(3),$(COVERAGE_RUN) $(RUNS)/$@/$(case).$(2) $(1) $(4) \
-	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(ROOT)/$(HARNESS_CASES)/$(case).txt && ) \
+	@failed=; $(foreach case,$(3),start=$$(date +%s); \
+	  if $(COVERAGE_RUN) $(RUNS)/$@/$(case).$(2) $(1) $(4) \
+	      +defs=$(ROOT)/rtl/include/kuf_defs.vh $(ROOT)/$(HARNESS_CASES)/$(case).txt; \
+	  then echo "$@: $(case) passed in $$(( $$(date +%s) - start )) s"; \
+	  else echo "$@: $(case) FAILED after $$(( $$(date +%s) - start )) s"; failed="$$failed $(case)"; fi; ) \
+	  if [ -n "$$failed" ]; then echo "FAIL $@:$$failed"; exit 1; fi; \
 	  touch $(RUNS)/$@/.passed
 endef
 
@@ -191,16 +196,10 @@ $(eval $(call harness_full_test,test-top-writeback-full-rate,writeback_full_rate
 
 TEST_TARGETS += test-top-writeback-full-rate
 
-# Mixed-mode soak of the whole block. Every case runs even after a failure,
-# so one run lists them all. It takes several minutes, so it stays outside CI.
+# Mixed-mode soak of the whole block. It takes several minutes, so it stays
+# outside CI.
 SOAK_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/soak_*.txt))))
 
 .PHONY: test-top-soak
 test-top-soak: $(HARNESS_BIN)
-	@rm -rf $(RUNS)/$@
-	@failed=; for case in $(SOAK_CASES); do \
-	    $(COVERAGE_RUN) $(RUNS)/$@/$$case.full $(HARNESS_BIN) +defs=$(ROOT)/rtl/include/kuf_defs.vh \
-	      $(ROOT)/$(HARNESS_CASES)/$$case.txt || failed="$$failed $$case"; \
-	  done; \
-	  if [ -n "$$failed" ]; then echo "FAIL test-top-soak:$$failed"; exit 1; fi
-	@touch $(RUNS)/$@/.passed
+	$(call harness_cases,$(HARNESS_BIN),full,$(SOAK_CASES))
