@@ -176,8 +176,13 @@ module kuf_output_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> sent_stream == expect_stream_reg && sent_seq == expect_seq_reg);
 
+  // Reset edges seen in a row; the count starts at zero so that the first
+  // edge, before any reset has acted on the random start state, is not checked
+  int unsigned reset_edges = 0;
+  always @(posedge clk) reset_edges <= !rst_n ? reset_edges + 1 : 0;
+
   a_sent_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !sent_valid);
+  assert property (@(posedge clk) reset_edges != 0 |-> !sent_valid);
 
   c_sent_held :
   cover property (@(posedge clk) disable iff (!rst_n)
