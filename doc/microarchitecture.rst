@@ -635,12 +635,13 @@ Ingest
 ``kuf_ingest`` takes the ``s_axis_`` port, the current framing format from
 the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_streams``,
 ``fmt_epoch``), the pending set (``pend_valid``, ``pend_format``,
-``pend_distance``, ``pend_erasure``, ``pend_streams``) and ``epoch_free``.
-It pulses ``epoch_open`` in the cycle a first beat is accepted while a set is
-pending: for a set without a format change at any first beat, and for a set
-with one at the first packet after every stream's last round was final, once
-the next epoch is free, framing that packet with the pending format. The
-packet carries the new epoch. ``ingest_epoch_use[EPOCHS]`` shows the epochs
+``pend_distance``, ``pend_erasure``, ``pend_streams``), ``epoch_free`` and
+``epoch_next``. It pulses ``packet_start`` in every cycle a first beat is
+accepted, and ``epoch_open`` in such a cycle while a set is pending: for a
+set without a format change at any first beat, and for a set with one at the
+first packet after every stream's last round was final, once some epoch is
+free, framing that packet with the pending format. The packet carries the
+new epoch in entry ``epoch_next``. ``ingest_epoch_use[EPOCHS]`` shows the epochs
 carried by rounds inside ingest, from the cycle after their first beat was
 accepted up to and including the cycle of their round notice, or until they
 are dropped. It drives the buffer write port, the round notices,
@@ -667,7 +668,7 @@ stream sees its notices, marks and references in packet order.
    "``drop_overflow``, ``drop_framing``", "the cycle after the TLAST beat"
    round notice, "the cycle after its last row was accepted by the buffer"
    end mark, "in order with the notices, at the earliest three cycles after the TLAST beat"
-   ``epoch_open``, "combinational, in the cycle the first beat of the opening packet is taken"
+   "``packet_start``, ``epoch_open``", "combinational, in the cycle the first beat of the packet is taken"
    release, "counted from the next cycle, so a round judged in the cycle of a release still sees the older count"
 
 The stream is taken from ``TID`` of the first beat, and later beats of the
@@ -683,9 +684,10 @@ the final mark and closed after any packet with the final mark on a stream
 below the configured count. A non-final packet dropped for framing leaves it
 alone. ``s_axis_tready`` is low in reset, while the holding stage is full and
 the writer cannot take it, and at the first beat of a packet that would
-switch the format while the next epoch is still in use or ingest still holds
-a round. A set without a format change never holds a packet, because the
-register block accepts it only while the next epoch is free.
+switch the format while every epoch is in use or ingest still holds a round.
+A set without a format change never holds a packet, because the register
+block accepts it only while some epoch is free, and no packet can take that
+entry before the one that opens the set.
 
 With beats offered in every cycle, ``test-ingest`` measures 3.04 cycles per
 3-beat round at distance 3, 4.04 per 4-beat round at distance 9 and 11.11 per
@@ -879,8 +881,8 @@ decode length with each window pulse.
    :header: Port group, Signals, Meaning
 
    format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
-   pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is ``!epoch_in_use[fmt_epoch + 1]``"
-   open (from ingest), epoch_open, "pulse, opens the next epoch with the pending set"
+   pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free, epoch_next", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is high while some ``epoch_in_use`` bit is low, and ``epoch_next`` is the first free entry after ``fmt_epoch`` in ring order, ``fmt_epoch`` itself last"
+   open (from ingest), "epoch_open, packet_start", "pulses in the cycle a first beat is taken; ``epoch_open`` opens the pending set in entry ``epoch_next``"
    epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical", combinational read of one entry
    epoch use (from top), "epoch_in_use[EPOCHS]", "``ingest_epoch_use`` OR the window manager's ``epoch_in_use``"
    newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
@@ -907,8 +909,13 @@ before. Every ready and valid output and ``irq`` are gated low by ``rst_n``.
 
 A valid CONFIG write equal to the newest epoch clears the pending set. Any
 other valid write becomes the pending set, unless it has no format change
-and ``epoch_in_use`` shows the entry after the newest in use, in which case
-it is refused with EPOCH_FULL and changes nothing.
+and all four entries are in use, in which case it is refused with EPOCH_FULL
+and changes nothing. A packet whose first beat is taken in the cycle of the
+write comes before it at the ports, so the entry it carries (the newest, or
+``epoch_next`` when it opens a set) counts as in use for that write. For
+example, with a round of epoch 0 still buffered on stream 0 and epochs 1 to 3
+opened and drained by stream 1, the entry after the newest is entry 0, and
+the next set without a format change is accepted and opens in entry 1.
 
 Within one cycle we apply the events in this order: an epoch opening, then a
 CONFIG write (checked against the epoch the opening makes newest), then STATUS

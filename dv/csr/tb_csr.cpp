@@ -61,6 +61,16 @@ bool config_valid(uint32_t set) {
   return true;
 }
 
+// Entry of the next epoch: the first free one in ring order after the newest,
+// the newest itself last, or -1 when all four are in use
+int free_entry(uint32_t in_use, int newest) {
+  for (int step = 1; step <= 4; ++step) {
+    int entry = (newest + step) % 4;
+    if (!((in_use >> entry) & 1)) return entry;
+  }
+  return -1;
+}
+
 uint32_t frame_word(int stream, int pauli, int word) {
   uint32_t x = 0x9e3779b9u * (stream * 64 + pauli * 16 + word + 1);
   return x ^ (x >> 13);
@@ -82,6 +92,7 @@ struct Events {
   bool overflow = false, framing = false, window = false, grow = false, cluster = false;
   uint32_t cycles = 0;
   bool epoch_open = false;
+  bool packet_start = false;  // a first beat taken, with or without an opening
 };
 
 class Bench {
@@ -128,7 +139,13 @@ class Bench {
   double p_switch_ = 0.05;
   double p_ready_ = 0.8;
   double p_in_use_change_ = 0.05;
-  bool open_at_write_ = false;  // open exactly in the cycle a write takes effect
+  double p_start_ = 0.0;           // first beats that open nothing
+  bool open_at_write_ = false;     // open exactly in the cycle a write takes effect
+  bool start_at_write_ = false;    // a first beat without an opening in that cycle
+  bool open_when_pending_ = false; // open at the first cycle a set is pending
+  bool carry_use_ = false;         // a started packet marks its entry in use
+  int carried_ = -1;               // entry taken by the first beat of the last cycle
+  int opens_skipping_ = 0;         // openings past a used entry after the newest
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
@@ -191,7 +208,11 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
   bool full = false;
   bool clear_counters = false;
   if (ev_.epoch_open) {
-    m_.epoch = (m_.epoch + 1) % 4;
+    int entry = free_entry(in_use_, m_.epoch);
+    CHECK(entry >= 0, "epoch opened while all four entries are in use (0x%x)", in_use_);
+    if (entry < 0) entry = m_.epoch;
+    if (entry != (m_.epoch + 1) % 4) opens_skipping_++;
+    m_.epoch = entry;
     m_.table[m_.epoch] = m_.pending;
     m_.pend_valid = false;
     opens_++;
@@ -204,7 +225,10 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
         uint32_t set = merge_bytes(m_.config, data, strobes) & kConfigFields;
         uint32_t newest = m_.table[m_.epoch];
         bool format = format_differs(set, newest);
-        bool next_busy = (in_use_ >> ((m_.epoch + 1) % 4)) & 1;
+        // A first beat of this cycle comes before the write and holds the
+        // entry it takes, which after an opening is the new newest.
+        uint32_t carried = ev_.packet_start ? 1u << m_.epoch : 0;
+        bool every_used = ((in_use_ | carried) & 15) == 15;
         if (!config_valid(set)) {
           bad = true;
           refused_++;
@@ -212,7 +236,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
           m_.config = set;
           m_.pend_valid = false;
           cancels_++;
-        } else if (!format && next_busy) {
+        } else if (!format && every_used) {
           full = true;
           full_++;
         } else {
@@ -336,18 +360,32 @@ void Bench::drive() {
   ev_.cycles = uniform() < 0.05 ? 0xfffffff0u + pick(16) : pick(3000);
   ev_.grow = uniform() < p_event_;
   ev_.cluster = uniform() < p_event_;
-  // Epoch use as the top would show it: the entry after the newest never
-  // becomes used while a set without a format change waits for it, because no
-  // round can carry that entry.
-  int next = (m_.epoch + 1) % 4;
-  if (uniform() < p_in_use_change_) in_use_ = rng_() & 15;
-  if (m_.pend_valid && !m_.pend_format) in_use_ &= ~(1u << next);
-  bool next_free = !((in_use_ >> next) & 1);
-  // Aim some openings at the cycle in which a held write takes effect.
+  // Epoch use as the top would show it. A started packet holds its entry from
+  // the next cycle. While a set without a format change is pending no packet
+  // starts without opening it, so no entry becomes used and the set keeps the
+  // free entry it was accepted for.
+  bool in_place = m_.pend_valid && !m_.pend_format;
+  if (carry_use_ && carried_ >= 0) in_use_ |= 1u << carried_;
+  if (uniform() < p_in_use_change_) {
+    uint32_t use = rng_() & 15;
+    if (uniform() < 0.3) use = 15 & ~(uniform() < 0.5 ? 0u : 1u << pick(4));
+    in_use_ = in_place ? in_use_ & use : use;
+  }
+  bool some_free = (in_use_ & 15) != 15;
+  // Aim some openings at the cycle in which a held write takes effect. An
+  // in-place set opens regardless of epoch use, as at ingest, and a format
+  // switch waits for a free entry.
   bool write_due = !aw_taken_.empty() && !w_taken_.empty() && !top_->s_axil_bvalid;
-  bool may_open = m_.pend_valid && next_free;
+  bool may_open = m_.pend_valid && (!m_.pend_format || some_free);
   if (open_at_write_) ev_.epoch_open = may_open && write_due;
+  else if (open_when_pending_) ev_.epoch_open = may_open;
   else ev_.epoch_open = may_open && uniform() < (write_due ? 10 * p_switch_ : p_switch_);
+  if (ev_.epoch_open) {
+    ev_.packet_start = true;
+  } else if (!in_place) {
+    if (start_at_write_) ev_.packet_start = write_due;
+    else ev_.packet_start = uniform() < (write_due ? 10 * p_start_ : p_start_);
+  }
   if (uniform() < 0.1) observables_ = rng_() & 0xff;
   if (uniform() < 0.1) stagger_ = rng_() & 0xffffff;
   if (uniform() < 0.1) busy_ = !busy_;
@@ -359,6 +397,7 @@ void Bench::drive() {
   top_->stat_grow_step = ev_.grow;
   top_->stat_cluster = ev_.cluster;
   top_->epoch_open = ev_.epoch_open;
+  top_->packet_start = ev_.packet_start;
   top_->epoch_in_use = in_use_;
   top_->observables = observables_;
   top_->stagger_k = stagger_;
@@ -387,7 +426,13 @@ void Bench::check_outputs() {
               top_->pend_streams == (uint32_t)streams_of(m_.pending),
           "pending set outputs");
   }
-  CHECK(top_->epoch_free == !((in_use_ >> ((m_.epoch + 1) % 4)) & 1), "epoch_free");
+  int entry = free_entry(in_use_, m_.epoch);
+  CHECK(top_->epoch_free == (entry >= 0), "epoch_free %d with 0x%x in use", top_->epoch_free,
+        in_use_);
+  if (entry >= 0) {
+    CHECK(top_->epoch_next == (uint32_t)entry, "epoch_next %d, expected %d (newest %d, 0x%x in use)",
+          top_->epoch_next, entry, m_.epoch, in_use_);
+  }
   uint32_t sel = m_.table[top_->epoch_sel];
   CHECK(top_->epoch_distance == (uint32_t)distance_of(sel) &&
             top_->epoch_window == (uint32_t)window_of(sel) &&
@@ -469,6 +514,7 @@ void Bench::step() {
     CHECK(++pair_wait_ < 3, "accepted write not applied");
   }
   apply(executed, addr, data, strobes);
+  carried_ = ev_.packet_start ? m_.epoch : -1;
 
   // Frame port stand-in: data one cycle after the selection
   frame_data_ = frame_word(sel_stream, sel_pauli, sel_word);
@@ -507,6 +553,7 @@ void Bench::reset(int cycles, bool check_first) {
   read_addrs_.clear();
   pair_wait_ = 0;
   in_use_ = 0;
+  carried_ = -1;
   model_prev_stream_ = model_prev_pauli_ = model_prev_word_ = 0;
 }
 
@@ -677,24 +724,85 @@ int Bench::run() {
   CHECK(opens_with_write_ == with_write + 2 && m_.epoch == 2 && m_.table[2] == window22 &&
             !m_.pend_valid && m_.config == window22,
         "the set being opened, written in that cycle, did not cancel");
+  // The opening packet holds the entry it opens (3), so with entries 0 to 2
+  // in use the write finds none free
   open_at_write_ = false;
   write(kConfig, window20);
   idle_until_quiet();
-  in_use_ = 1;  // entry 0, two after the newest
+  in_use_ = 0x7;
   open_at_write_ = true;
   write(kConfig, window24);
   for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
   idle_until_quiet();
   CHECK(opens_with_write_ == with_write + 3 && m_.epoch == 3 && m_.table[3] == window20 &&
             !m_.pend_valid && m_.config == window20 && full_ == full + 3,
-        "write in the opening cycle not refused for the entry after the opened one");
+        "write in the opening cycle not refused with the opened entry taken");
   open_at_write_ = false;
   in_use_ = 0;
 
-  // Random traffic with events and epoch openings
+  // The example of an old epoch held by one stream: a buffered round keeps
+  // entry 0 while epochs 1 to 3 open in entries 1 to 3 and drain. The entry
+  // after the newest is then entry 0, in use, yet the next set without a
+  // format change is accepted and opens in entry 1.
+  const uint32_t window18 = 0x00021211, window16 = 0x00021011, window14 = 0x00020e11;
+  reset(3, true);
+  full = full_;
+  in_use_ = 0x1;
+  open_when_pending_ = true;
+  for (uint32_t set : {window24, window22, window20}) {
+    write(kConfig, set);
+    idle_until_quiet();
+    for (int i = 0; i < 3; ++i) step();
+  }
+  CHECK(m_.epoch == 3 && m_.table[1] == window24 && m_.table[3] == window20 && full_ == full,
+        "epochs 1 to 3 not opened in entries 1 to 3: newest %d", m_.epoch);
+  write(kIrqMask, 8);
+  write(kConfig, window18);
+  idle_until_quiet();
+  for (int i = 0; i < 3; ++i) step();
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(full_ == full && !(m_.sticky & 8) && m_.epoch == 1 && m_.table[1] == window18 &&
+            m_.table[0] == kConfigReset,
+        "set with entry 0 held and entries 1 to 3 free: refused %d, newest %d", full_ - full,
+        m_.epoch);
+
+  // Entries 0 and 2 held and the newest (1) carried: entry 3 is the only
+  // free one. The newest is taken last, once nothing carries it.
+  in_use_ = 0x7;
+  write(kConfig, window16);
+  idle_until_quiet();
+  for (int i = 0; i < 3; ++i) step();
+  CHECK(full_ == full && m_.epoch == 3 && m_.table[3] == window16, "entry 3 not taken");
+  write(kConfig, window14);
+  idle_until_quiet();
+  for (int i = 0; i < 3; ++i) step();
+  CHECK(full_ == full && m_.epoch == 3 && m_.table[3] == window14,
+        "the newest entry, carried by nothing, not reused");
+
+  // Same state, but a first beat in the cycle of the write carries the newest,
+  // so all four are in use and the set is refused
+  open_when_pending_ = false;
+  start_at_write_ = true;
+  write(kConfig, window18);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(full_ == full + 1 && (m_.sticky & 8) && !m_.pend_valid && m_.config == window14,
+        "set accepted although the first beat of its cycle took the last free entry");
+  start_at_write_ = false;
+  write(kConfig, window18);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(full_ == full + 1 && m_.pend_valid && m_.pending == window18,
+        "set refused without a first beat in its cycle");
+  in_use_ = 0;
+
+  // Random traffic with events, first beats and epoch openings
   p_event_ = 0.1;
   p_switch_ = 0.05;
   p_in_use_change_ = 0.05;
+  p_start_ = 0.05;
+  carry_use_ = true;
   static const uint32_t writable[] = {kCtrl,   kStatus,   kIrqMask, kConfig, kRoundPeriod,
                                       kFrameSel, kId,     kWindows, 0x04c,   0x002};
   for (int phase = 0; phase < 3; ++phase) {
@@ -730,11 +838,12 @@ int Bench::run() {
     }
   }
   std::printf("  %d writes, %d reads, %d invalid sets, %d refused for a full table, %d cancels, "
-              "%d openings (%d format, %d with a write), %llu cycles\n",
+              "%d openings (%d format, %d with a write, %d past a used entry), %llu cycles\n",
               writes_done_, reads_done_, refused_, full_, cancels_, opens_, format_opens_,
-              opens_with_write_, (unsigned long long)cycle);
+              opens_with_write_, opens_skipping_, (unsigned long long)cycle);
   CHECK(opens_ > 5 && format_opens_ > 0 && opens_with_write_ > 3, "too few epoch openings");
   CHECK(full_ > 3 && cancels_ > 2, "too few refusals for a full table or cancels");
+  CHECK(opens_skipping_ > 3, "only %d openings past a used entry", opens_skipping_);
   return failures;
 }
 

@@ -122,6 +122,9 @@ struct Scenario {
   int switch_every = 0;
   Format switch_to;
   double p_epoch_busy = 0.0;
+  // An old epoch held by a buffered round of stream 0 while stream 1 opens
+  // epochs 1 to 3 and drains, then one more set without a format change
+  bool reuse_example = false;
   // Register block writes taking effect in random cycles: a set without a
   // format change, a format change, or the newest set (a cancel)
   double p_set = 0.0;
@@ -148,6 +151,7 @@ class Bench {
   bool pend_format_ = false;
   Format pending_;
   bool epoch_free_ = true;
+  int epoch_next_ = 1;
   uint32_t wm_use_ = 0;
 
   // Model
@@ -182,6 +186,8 @@ class Bench {
   int sets_at_first_beat_ = 0;
   bool first_beat_now_ = false;
   int pending_beats_ = 0;
+  int reuse_epoch_ = -1;
+  int reuse_writes_past_used_ = 0;
   int next_switch_ = 0;
   uint64_t busy_cycles_ = 0;
 
@@ -219,8 +225,7 @@ class Bench {
   void observe();
   Packet make_packet();
   void first_beat_format(Format& format, int& epoch, bool& opening, bool& blocked) const;
-  int next_entry() const { return (epoch_ + 1) % 4; }
-  void set_wm_next(bool busy);
+  void set_wm_use(bool busy);
   void update_epoch_free();
   void offer_set(const Format& f, uint32_t in_use);
   void register_write();
@@ -246,7 +251,7 @@ void Bench::reset_model() {
   epoch_ = 0;
   pend_valid_ = false;
   pend_format_ = false;
-  wm_use_ = 0;
+  wm_use_ = sc_.reuse_example ? 1u : 0u;
   have_packet_ = false;
   tvalid_ = false;
 }
@@ -260,27 +265,36 @@ void Bench::first_beat_format(Format& format, int& epoch, bool& opening, bool& b
   blocked = pend_valid_ && pend_format_ && all_closed && !epoch_free_;
   opening = switching || (pend_valid_ && !pend_format_);
   format = switching ? pending_ : active_;
-  epoch = opening ? (epoch_ + 1) % 4 : epoch_;
+  epoch = opening ? epoch_next_ : epoch_;
 }
 
-void Bench::set_wm_next(bool busy) {
-  if (busy) wm_use_ |= 1u << next_entry();
-  else wm_use_ &= ~(1u << next_entry());
+// The window manager's share of epoch use: all four entries when busy, any
+// mix otherwise. While a set without a format change is pending no packet
+// can start without opening it, so no entry becomes used.
+void Bench::set_wm_use(bool busy) {
+  if (sc_.p_epoch_busy == 0.0) return;
+  uint32_t use = busy ? 15u : rng_() & 15u;
+  wm_use_ = (pend_valid_ && !pend_format_) ? wm_use_ & use : use;
 }
 
-// epoch_free as the top forms it from both shares. The entry after the newest
-// never becomes used while a set without a format change waits for it.
+// epoch_free and epoch_next as the register block forms them from both
+// shares: some entry free, and the first free one in ring order after the
+// newest, the newest itself last
 void Bench::update_epoch_free() {
-  if (pend_valid_ && !pend_format_) wm_use_ &= ~(1u << next_entry());
   uint32_t use = wm_use_ | top_->ingest_epoch_use;
-  epoch_free_ = !((use >> next_entry()) & 1u);
+  epoch_free_ = (use & 15u) != 15u;
+  epoch_next_ = epoch_;
+  for (int step = 3; step >= 1; --step) {
+    int entry = (epoch_ + step) % 4;
+    if (!((use >> entry) & 1u)) epoch_next_ = entry;
+  }
 }
 
 // A valid set from the register block: one without a format change is
-// refused while the entry after the newest is in use
+// refused when all four entries are in use
 void Bench::offer_set(const Format& f, uint32_t in_use) {
   if (f == active_) {
-    if ((in_use >> next_entry()) & 1u) {
+    if ((in_use & 15u) == 15u) {
       sets_refused_++;
       return;
     }
@@ -293,9 +307,11 @@ void Bench::offer_set(const Format& f, uint32_t in_use) {
 }
 
 // A write that takes effect in this cycle: the beat of this cycle has seen the
-// old pending set, and the write is checked against the epoch now newest.
+// old pending set, and the write is checked against the epoch now newest. A
+// first beat of this cycle holds its entry already.
 void Bench::register_write() {
   if (sc_.p_set == 0.0 || packets_started_ >= sc_.packets || uniform() >= sc_.p_set) return;
+  uint32_t in_use = wm_use_ | top_->ingest_epoch_use | (first_beat_now_ ? 1u << beat_epoch_ : 0u);
   if (first_beat_now_) sets_at_first_beat_++;
   else if (have_packet_ && beat_index_ > 0) sets_mid_packet_++;
   double kind = uniform();
@@ -309,9 +325,9 @@ void Bench::register_write() {
       f.erasure = pick(2);
       f.streams = f.distance > 9 ? 0 : pick(4);
     }
-    offer_set(f, wm_use_ | top_->ingest_epoch_use);
+    offer_set(f, in_use);
   } else {
-    offer_set(active_, wm_use_ | top_->ingest_epoch_use);
+    offer_set(active_, in_use);
   }
 }
 
@@ -339,6 +355,7 @@ Packet Bench::make_packet() {
     candidates.push_back(s);
   }
   p.stream = candidates[pick(candidates.size())];
+  if (sc_.reuse_example) p.stream = packets_started_ == 0 ? 0 : 1;
   if (count < kStreams && uniform() < sc_.p_bad_stream) p.stream = count + pick(kStreams - count);
   p.final_round = uniform() < (pend_valid_ && pend_format_ ? sc_.p_final_pending : sc_.p_final);
 
@@ -557,10 +574,20 @@ void Bench::drive() {
       f.streams = f.distance > 9 ? 0 : pick(4);
       offer_set(f, in_use);
     }
-    if (!sc_.measure_rate && uniform() < sc_.p_gap) {
+    // Stream 1's rounds drain before each set, and only the round of epoch 0
+    // on stream 0 stays in use.
+    bool draining = false;
+    if (sc_.reuse_example && packets_started_ >= 1 && packets_started_ <= 4 && !pend_valid_) {
+      draining = top_->ingest_epoch_use != 0;
+      if (!draining) {
+        if (epoch_ == 3 && (in_use & 1u)) reuse_writes_past_used_++;
+        offer_set(active_, in_use);
+      }
+    }
+    if (draining || (!sc_.measure_rate && uniform() < sc_.p_gap)) {
       tvalid_ = false;
     } else {
-      set_wm_next(uniform() < sc_.p_epoch_busy);
+      set_wm_use(uniform() < sc_.p_epoch_busy);
       update_epoch_free();
       packet_ = make_packet();
       have_packet_ = true;
@@ -578,7 +605,7 @@ void Bench::drive() {
   }
   // A blocked first beat keeps asking for a free epoch.
   if (have_packet_ && beat_index_ == 0 && pend_valid_ && sc_.p_epoch_busy > 0.0 && !epoch_free_) {
-    set_wm_next(uniform() < 0.9);
+    set_wm_use(uniform() < 0.9);
   }
   update_epoch_free();
   top_->s_axis_tvalid = tvalid_;
@@ -607,6 +634,7 @@ void Bench::drive() {
   top_->pend_erasure = pending_.erasure;
   top_->pend_streams = pending_.streams;
   top_->epoch_free = epoch_free_;
+  top_->epoch_next = epoch_next_;
 
   // Loader reads, with filler reads under full load
   if (!br_valid_) {
@@ -754,6 +782,7 @@ void Bench::observe() {
   // Handshakes at the coming edge
   bool beat = top_->s_axis_tvalid && top_->s_axis_tready;
   CHECK(!(top_->epoch_open && !beat), "epoch_open without a beat");
+  CHECK(!(top_->packet_start && !beat), "packet_start without a beat");
   if (tvalid_ && have_packet_ && beat_index_ == 0) {
     Format f;
     int epoch;
@@ -770,6 +799,13 @@ void Bench::observe() {
       CHECK(!blocked, "beat taken while blocked");
       CHECK(top_->epoch_open == opening, "epoch_open %d, expected %d (pending %d, format %d)",
             top_->epoch_open, opening, pend_valid_, pend_format_);
+      CHECK(top_->packet_start, "first beat taken without packet_start");
+      if (opening) {
+        uint32_t use = wm_use_ | top_->ingest_epoch_use;
+        CHECK(!((use >> beat_epoch_) & 1u), "epoch opened in entry %d, in use (0x%x)", beat_epoch_,
+              use);
+      }
+      if (sc_.reuse_example && packets_started_ == 5) reuse_epoch_ = beat_epoch_;
       if (pend_valid_ && !opening) pending_beats_++;
       if (opening && !pend_format_) {
         in_place_opens_++;
@@ -781,6 +817,7 @@ void Bench::observe() {
       }
     } else {
       CHECK(!top_->epoch_open, "epoch_open on a later beat");
+      CHECK(!top_->packet_start, "packet_start on a later beat");
     }
     bool last = top_->s_axis_tlast;
     if (last) {
@@ -823,7 +860,7 @@ void Bench::tick() {
     observe();
     if (top_->epoch_open) {
       active_ = pending_;
-      epoch_ = (epoch_ + 1) % 4;
+      epoch_ = epoch_next_;
       pend_valid_ = false;
     }
     register_write();
@@ -923,6 +960,13 @@ int Bench::run() {
     if (sc_.p_cancel > 0.0) CHECK(cancels_ > 0, "no cancel");
     if (sc_.p_format_set > 0.0) CHECK(format_opens_ > 0, "no format switch");
     if (sc_.p_epoch_busy > 0.0) CHECK(sets_refused_ > 0, "no set refused for a used entry");
+  }
+  if (sc_.reuse_example) {
+    CHECK(sets_refused_ == 0 && in_place_opens_ == 4 && reuse_writes_past_used_ == 1,
+          "%d sets refused, %d openings, %d sets written with entry 0 after the newest",
+          sets_refused_, in_place_opens_, reuse_writes_past_used_);
+    CHECK(reuse_epoch_ == 1, "the set after epoch 3 opened in entry %d, expected the free entry 1",
+          reuse_epoch_);
   }
   if (sc_.switch_at_packet >= 0) {
     CHECK(switches_ >= 1, "format switch never happened");
@@ -1134,6 +1178,16 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.p_epoch_busy = 0.2;
     s.p_short = 0.02;
     s.p_bad_stream = 0.02;
+    add(s);
+  }
+  {
+    Scenario s;
+    s.name = "old epoch held by one stream";
+    s.format = Format{9, false, 1};
+    s.packets = 8;
+    s.p_final = 0.0;
+    s.p_release = 1.0;
+    s.reuse_example = true;
     add(s);
   }
   for (int d : {3, 9, 17}) {

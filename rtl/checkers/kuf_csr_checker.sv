@@ -26,6 +26,9 @@ module kuf_csr_checker (
     input logic                          pend_valid,
     input logic                          pend_format,
     input logic                          epoch_free,
+    input logic [      `KUF_EPOCH_W-1:0] epoch_next,
+    input logic                          packet_start,
+    input logic [       `KUF_EPOCHS-1:0] epoch_in_use,
     input logic [      `KUF_EPOCH_W-1:0] fmt_epoch,
 
     input logic                          write_now,
@@ -39,7 +42,7 @@ module kuf_csr_checker (
     input logic                                    config_taken,
     input logic                                    written_same,
     input logic                                    written_format,
-    input logic                                    entry_busy,
+    input logic                                    entry_full,
     input logic [            `KUF_AXIL_DATA_W-1:0] config_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] active_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] pending_reg,
@@ -106,9 +109,23 @@ module kuf_csr_checker (
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
 
-  // Epochs open only with a pending set, into a free entry
+  // Epochs open only with a pending set, into an entry no round carries
   a_open_pending :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_open |-> pend_valid && epoch_free);
+
+  a_open_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_open |-> !epoch_in_use[epoch_next]);
+
+  a_next_free :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_free |-> !epoch_in_use[epoch_next]);
+
+  a_free_any :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_free == (epoch_in_use != '1));
+
+  a_open_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_open |=> fmt_epoch == $past(
+      epoch_next
+  ));
 
   a_epoch_steps :
   assert property (@(posedge clk) disable iff (!rst_n) !epoch_open |=> $stable(fmt_epoch));
@@ -139,10 +156,29 @@ module kuf_csr_checker (
       pend_valid |-> pend_format == ((pending_reg & FORMAT_FIELDS) != (active_reg & FORMAT_FIELDS)));
 
   // Refusal for a full table: only a set without a format change that needs
-  // an entry, and it changes nothing the write would touch
+  // an entry while all four are in use, counting the entry taken by a first
+  // beat in the same cycle, and it changes nothing the write would touch
+  logic [`KUF_EPOCHS-1:0] carried;
+  always_comb begin
+    carried = '0;
+    if (epoch_open) carried[epoch_next] = 1'b1;
+    else if (packet_start) carried[fmt_epoch] = 1'b1;
+  end
+
+  a_open_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_open |-> packet_start);
+
   a_full_in_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      config_full |-> write_config && !written_same && !written_format && entry_busy);
+      config_full |-> write_config && !written_same && !written_format && entry_full);
+
+  a_full_every_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_full |-> (epoch_in_use | carried) == '1);
+
+  a_free_entry_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (epoch_in_use | carried) != '1 |-> !config_full);
 
   a_full_no_change :
   assert property (@(posedge clk) disable iff (!rst_n) config_full |=> $stable(
@@ -212,6 +248,9 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .pend_valid     (pend_valid),
     .pend_format    (pend_format),
     .epoch_free     (epoch_free),
+    .epoch_next     (epoch_next),
+    .packet_start   (packet_start),
+    .epoch_in_use   (epoch_in_use),
     .fmt_epoch      (fmt_epoch),
     .write_now      (write_now),
     .bvalid_reg     (bvalid_reg),
@@ -223,7 +262,7 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .config_taken   (config_taken),
     .written_same   (written_same),
     .written_format (written_format),
-    .entry_busy     (entry_busy),
+    .entry_full     (entry_full),
     .config_reg     (config_reg),
     .active_reg     (active_reg),
     .pending_reg    (pending_reg),

@@ -20,6 +20,8 @@ module kuf_ingest_checker #(
     input logic                                        pend_valid,
     input logic                                        pend_format,
     input logic                                        epoch_free,
+    input logic [                    `KUF_EPOCH_W-1:0] epoch_next,
+    input logic                                        packet_start,
     input logic [                    `KUF_EPOCH_W-1:0] fmt_epoch,
     input logic [                     `KUF_EPOCHS-1:0] ingest_epoch_use,
     input logic                                        bw_valid,
@@ -79,7 +81,11 @@ module kuf_ingest_checker #(
 
   a_open_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      epoch_open |-> epoch_free && !ingest_epoch_use[fmt_epoch+`KUF_EPOCH_W'(1)]);
+      epoch_open |-> epoch_free && !ingest_epoch_use[epoch_next]);
+
+  a_packet_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_start == (s_axis_tvalid && s_axis_tready && first_beat));
 
   a_open_format_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,12 +102,13 @@ module kuf_ingest_checker #(
       s_axis_tvalid && !s_axis_tready && first_beat && pend_valid && !pend_format |->
       hold_full_reg && !transfer);
 
-  // Every packet carries the epoch current at its first beat
+  // Every packet carries the epoch current at its first beat, or the one it
+  // opens
   a_packet_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid && s_axis_tready && first_beat |=>
       pkt_epoch_reg == $past(
-      fmt_epoch + `KUF_EPOCH_W'(epoch_open)
+      epoch_open ? epoch_next : fmt_epoch
   ));
 
   a_packet_epoch_used :
@@ -174,6 +181,8 @@ bind kuf_ingest kuf_ingest_checker #(
     .pend_valid      (pend_valid),
     .pend_format     (pend_format),
     .epoch_free      (epoch_free),
+    .epoch_next      (epoch_next),
+    .packet_start    (packet_start),
     .fmt_epoch       (fmt_epoch),
     .ingest_epoch_use(ingest_epoch_use),
     .bw_valid        (bw_valid),

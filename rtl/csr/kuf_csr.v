@@ -2,10 +2,10 @@
 //
 // AXI4-Lite slave with the configuration epochs, sticky flags, counters and
 // read-back ports. A valid CONFIG write that differs from the newest epoch
-// waits as the pending set until ingest pulses epoch_open, which opens the
-// next of four epochs. Writes take effect the cycle after both address and
-// data are held, and reads sample the registers in the cycle their address is
-// accepted.
+// waits as the pending set until ingest pulses epoch_open, which opens it in
+// a free one of four entries. Writes take effect the cycle after both address
+// and data are held, and reads sample the registers in the cycle their address
+// is accepted.
 
 `include "kuf_defs.vh"
 
@@ -46,7 +46,9 @@ module kuf_csr #(
     output wire                     pend_erasure,
     output wire [`KUF_STREAM_W-1:0] pend_streams,
     output wire                     epoch_free,
+    output wire [ `KUF_EPOCH_W-1:0] epoch_next,
     input  wire                     epoch_open,
+    input  wire                     packet_start,
 
     // Epoch table
     input  wire [`KUF_EPOCH_W-1:0] epoch_sel,
@@ -186,8 +188,10 @@ module kuf_csr #(
   reg                           pend_format_reg;
   reg  [      `KUF_EPOCH_W-1:0] epoch_reg;
   reg  [`KUF_EPOCHS*DATA_W-1:0] epoch_table_reg;
-  wire [      `KUF_EPOCH_W-1:0] epoch_following;
-  wire [      `KUF_EPOCH_W-1:0] epoch_beyond;
+  wire [       `KUF_EPOCHS-1:0] ring_free;
+  reg  [      `KUF_EPOCH_W-1:0] ring_offset;
+  wire [       `KUF_EPOCHS-1:0] newest_bit;
+  wire [       `KUF_EPOCHS-1:0] next_bit;
   wire [            DATA_W-1:0] written_set;
   wire [       `KUF_DIST_W-1:0] written_distance;
   wire [             WIN_W-1:0] written_window;
@@ -198,15 +202,40 @@ module kuf_csr #(
   wire                          format_vs_pending;
   wire                          written_same;
   wire                          written_format;
-  wire                          entry_busy;
+  wire                          full_idle;
+  wire                          full_carry;
+  wire                          full_open;
+  wire                          entry_full;
   wire                          config_ok;
   wire                          config_refused;
   wire                          config_full;
   wire                          config_taken;
   wire                          config_pends;
 
-  assign epoch_following = epoch_reg + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
-  assign epoch_beyond = epoch_following + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
+  // Entry of the next epoch: the first free one in ring order after the
+  // newest, the newest itself last
+  genvar ring;
+  generate
+    for (ring = 0; ring < `KUF_EPOCHS; ring = ring + 1) begin : g_ring
+      localparam [`KUF_EPOCH_W-1:0] STEP = ring + 1;
+      wire [`KUF_EPOCH_W-1:0] entry = epoch_reg + STEP;
+      assign ring_free[ring] = !epoch_in_use[entry];
+    end
+  endgenerate
+
+  integer step;
+  always @(*) begin
+    ring_offset = {`KUF_EPOCH_W{1'b1}};
+    for (step = `KUF_EPOCHS - 1; step >= 0; step = step - 1) begin
+      if (ring_free[step]) begin
+        ring_offset = step[`KUF_EPOCH_W-1:0];
+      end
+    end
+  end
+
+  assign epoch_next = epoch_reg + ring_offset + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
+  assign newest_bit = {{(`KUF_EPOCHS - 1) {1'b0}}, 1'b1} << epoch_reg;
+  assign next_bit = {{(`KUF_EPOCHS - 1) {1'b0}}, 1'b1} << epoch_next;
 
   assign written_set = ((config_reg & ~strobe_bits) | write_bits) & CFG_FIELDS;
   assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
@@ -235,12 +264,19 @@ module kuf_csr #(
       (written_streams != pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB]);
   assign written_same = epoch_open ? same_as_pending : same_as_active;
   assign written_format = epoch_open ? format_vs_pending : format_vs_active;
-  assign entry_busy = epoch_open ? epoch_in_use[epoch_beyond] : epoch_in_use[epoch_following];
 
-  // A set without a format change needs the entry after the newest at once,
-  // so it is refused while that entry is in use. A format change may wait.
+  // A set without a format change needs an entry at once, so it is refused
+  // when all four are in use. A packet whose first beat is taken in the cycle
+  // of the write comes before it at the ports, so we count the entry it takes
+  // (the newest, or the one it opens) as in use. epoch_open and packet_start
+  // arrive late from s_axis and only pick among the three results.
+  assign full_idle = &epoch_in_use;
+  assign full_carry = &(epoch_in_use | newest_bit);
+  assign full_open = &(epoch_in_use | next_bit);
+  assign entry_full = epoch_open ? full_open : packet_start ? full_carry : full_idle;
+
   assign config_refused = write_config && !config_ok;
-  assign config_full = write_config && config_ok && !written_same && !written_format && entry_busy;
+  assign config_full = write_config && config_ok && !written_same && !written_format && entry_full;
   assign config_taken = write_config && config_ok && !config_full;
   assign config_pends = config_taken && !written_same;
 
@@ -251,7 +287,7 @@ module kuf_csr #(
       always @(posedge clk) begin
         if (!rst_n) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= CFG_RESET;
-        end else if (epoch_open && (epoch_following == ID)) begin
+        end else if (epoch_open && (epoch_next == ID)) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= pending_reg;
         end
       end
@@ -269,7 +305,7 @@ module kuf_csr #(
     end else begin
       if (epoch_open) begin
         active_reg <= pending_reg;
-        epoch_reg  <= epoch_following;
+        epoch_reg  <= epoch_next;
       end
       if (config_taken) begin
         config_reg <= written_set;
@@ -294,7 +330,7 @@ module kuf_csr #(
   assign pend_distance = pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign pend_erasure = pending_reg[`KUF_CFG_ERASURE];
   assign pend_streams = pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
-  assign epoch_free = !epoch_in_use[epoch_following];
+  assign epoch_free = !(&epoch_in_use);
 
   assign epoch_distance = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_DIST_LSB+:`KUF_DIST_W];
   assign epoch_window = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_WIN_LSB+:`KUF_LAYER_W];

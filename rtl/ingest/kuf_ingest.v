@@ -34,7 +34,9 @@ module kuf_ingest #(
     input  wire                     pend_erasure,
     input  wire [`KUF_STREAM_W-1:0] pend_streams,
     input  wire                     epoch_free,
+    input  wire [ `KUF_EPOCH_W-1:0] epoch_next,
     output wire                     epoch_open,
+    output wire                     packet_start,
     output wire [  `KUF_EPOCHS-1:0] ingest_epoch_use,
 
     output wire                                        bw_valid,
@@ -160,19 +162,20 @@ module kuf_ingest #(
   // A format switch also waits for rounds still inside ingest, so that every
   // round of the epoch being reused has reached the window manager before it.
   // A set without a format change opens at any first beat and never waits,
-  // because the register block accepts it only while the next entry is free.
+  // because the register block accepts it only while some entry is free, and
+  // no packet can take that entry before the opening one.
   assign pipeline_idle = !hold_full_reg && !write_full_reg && !rnd_valid_reg && !mark_valid_reg;
   assign runs_closed = !(|run_open_reg);
   assign switch_now = pend_valid && pend_format && runs_closed && epoch_free && pipeline_idle;
   assign switch_blocked = pend_valid && pend_format && runs_closed && !(epoch_free && pipeline_idle);
   assign open_now = (pend_valid && !pend_format) || switch_now;
-  assign epoch_open = beat && first_beat && open_now;
+  assign packet_start = beat && first_beat;
+  assign epoch_open = packet_start && open_now;
 
   assign beat_distance = !first_beat ? pkt_distance_reg : switch_now ? pend_distance : fmt_distance;
   assign beat_erasure = !first_beat ? pkt_erasure_reg : switch_now ? pend_erasure : fmt_erasure;
   assign beat_streams = !first_beat ? pkt_streams_reg : switch_now ? pend_streams : fmt_streams;
-  assign beat_epoch = !first_beat ? pkt_epoch_reg :
-      open_now ? fmt_epoch + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1} : fmt_epoch;
+  assign beat_epoch = !first_beat ? pkt_epoch_reg : open_now ? epoch_next : fmt_epoch;
   assign beat_stream = first_beat ? s_axis_tid : pkt_stream_reg;
 
   // Section lengths in words
@@ -220,7 +223,7 @@ module kuf_ingest #(
   assign end_mark = last_beat && !accept && final_mark && stream_ok;
 
   // A new beat may enter while the held entry moves on in the same cycle. The
-  // first beat of a packet that would open an epoch still in use waits.
+  // first beat of a format switch waits while every epoch is in use.
   assign s_axis_tready = rst_n && (!hold_full_reg || transfer) && !(first_beat && switch_blocked);
 
   always @(posedge clk) begin

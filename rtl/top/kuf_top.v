@@ -69,7 +69,9 @@ module kuf_top #(
   wire                                           pend_erasure;
   wire [                      `KUF_STREAM_W-1:0] pend_streams;
   wire                                           epoch_free;
+  wire [                       `KUF_EPOCH_W-1:0] epoch_next;
   wire                                           epoch_open;
+  wire                                           packet_start;
   wire [                       `KUF_EPOCH_W-1:0] epoch_sel;
   wire [                        `KUF_DIST_W-1:0] epoch_distance;
   wire [                       `KUF_LAYER_W-1:0] epoch_window;
@@ -239,7 +241,9 @@ module kuf_top #(
       .pend_erasure    (pend_erasure),
       .pend_streams    (pend_streams),
       .epoch_free      (epoch_free),
+      .epoch_next      (epoch_next),
       .epoch_open      (epoch_open),
+      .packet_start    (packet_start),
       .ingest_epoch_use(ingest_epoch_use),
       .rnd_valid       (rnd_valid),
       .rnd_stream      (rnd_stream),
@@ -306,7 +310,9 @@ module kuf_top #(
       .pend_erasure      (pend_erasure),
       .pend_streams      (pend_streams),
       .epoch_free        (epoch_free),
+      .epoch_next        (epoch_next),
       .epoch_open        (epoch_open),
+      .packet_start      (packet_start),
       .epoch_sel         (epoch_sel),
       .epoch_distance    (epoch_distance),
       .epoch_window      (epoch_window),
