@@ -104,7 +104,7 @@ configured stream count, is dropped whole for framing. A round with no free
 slot in its stream is dropped whole for overflow. ``s_axis_tready`` can be
 low in any cycle, and rounds are dropped rather than held when the buffer is
 full. The only long hold is the format switch, when the packet that would
-open the epoch of a new format waits until the oldest epoch is free (see
+open the epoch of a new format waits until an epoch is free (see
 "Configuration epochs" below).
 
 Output records
@@ -252,8 +252,8 @@ cancels the pending set and opens nothing.
   that was accepted, dropped for overflow, or dropped for framing with the
   final mark, and a stream that has sent nothing since reset counts as
   final). The packet is framed with the new format and opens the new epoch.
-  If the oldest epoch is still in use then, the packet is held
-  (``s_axis_tready`` low) until it is free. This is the only case in which
+  If all four epochs are still in use then, the packet is held
+  (``s_axis_tready`` low) until one is free. This is the only case in which
   a packet waits on the epoch table.
 
 An epoch is in use while a round that carries it has been accepted and has
@@ -264,7 +264,7 @@ use is refused: STATUS EPOCH_FULL is set, and CONFIG, ACTIVE and the pending
 set stay as they were. A set with a format change is never refused for this,
 because the format switch may hold its packet.
 Ingest never waits for a free epoch in the middle of a run, because the
-oldest epoch can only free up once rounds arrive that ingest would be holding
+epochs in use can only free up once rounds arrive that ingest would be holding
 back. At distance 17 with W = 34, for example, a stream that gets a new
 window size after each of its first four packets opens epochs 1, 2 and 3,
 and the fourth write is refused, because epoch 0 is carried by rounds of a
@@ -305,7 +305,7 @@ buffered round of its stream as the end of the run (specification, section
 window is decoded as formed and the mark ends the next one, and when windows
 are formed depends on decode time. Software that needs a known end of run
 sends the final mark on a packet that is accepted. Whether a set is refused
-for EPOCH_FULL also depends on when the rounds of the oldest epoch have been
+for EPOCH_FULL also depends on when the rounds of the older epochs have been
 sent, which software sees at ``m_axis`` and in STATUS.
 
 FRAME_SEL and FRAME_DATA
@@ -342,16 +342,16 @@ Meeting requests
    "W1C write to STATUS and a new event of that flag", "the flag stays set (the event wins)"
    "CLR_COUNTERS and a counted event", "the counter reads 0 afterwards (the clear wins, the event is not counted)"
    "CONFIG write while a set is pending", "checked as any write: a valid set that differs from ACTIVE replaces the pending set, a set equal to ACTIVE cancels it, a refused set keeps it"
-   "CONFIG write taking effect in the cycle a first beat is accepted", "the packet does not see the write; it opens the set that was pending before, if any, and the write is checked against the epoch it opens"
+   "CONFIG write taking effect in the cycle a first beat is accepted", "the packet does not see the write; it opens the set that was pending before, if any, it already counts as a round of the epoch it carries, and the write is checked against the epoch it opens"
    "CONFIG write between a packet's first beat and its TLAST beat", "the packet keeps the epoch of its first beat, and the write applies from the next packet"
    "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
-   "CONFIG write and the last record of a round of the oldest epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
+   "CONFIG write and the last record of a round of an older epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
    "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"
    "FRAME_DATA or OBSERVABLES read while a record is committed", "the order is free; the read returns the state before or after that record, never part of one"
    "FRAME_SEL write and FRAME_DATA read in the same cycle", "the order is free"
    "ROUND_PERIOD write during a round", "the order is free; the new period holds from the next round at the latest"
    "dropped final packet and a window of that stream that is already formed", "the formed window is decoded as it was formed and the end mark applies to the next one (this depends on decode time)"
    "windows of several streams ready in the same cycle", "served round robin, starting after the stream served last"
-   "format switch while the oldest epoch is still in use", "the switching packet is held (``s_axis_tready`` low) until that epoch is free"
+   "format switch while all four epochs are in use", "the switching packet is held (``s_axis_tready`` low) until one is free"
    "output held (``m_axis_tready`` low) while rounds keep arriving", "decoding stops at the commit unit, the buffer fills, and later rounds are dropped for overflow; no record is lost"
    "reset while a packet, record or register access is in flight", "the transfer is abandoned; a new packet must start with its first beat after reset"

@@ -463,15 +463,15 @@ format. It opens a new epoch at ingest at the first packet after every
 stream's last round was final, and that packet is framed with the new
 format. Here a stream's last round is its last packet that was accepted,
 dropped for overflow, or dropped for framing with the final mark, and a
-stream that has sent no such packet since reset counts as final. When the
-oldest epoch is still in use, ingest holds that packet until it is free.
+stream that has sent no such packet since reset counts as final. When all
+four epochs are still in use, ingest holds that packet until one is free.
 
 An epoch is in use from the first beat of a round that carries it until the
 round is dropped or its last record (the record of the last basis of its
 window) has left the output. A set that changes no format field and needs a
 new epoch while every epoch is in use is refused with EPOCH_FULL and changes
 nothing. Ingest never holds a packet of a run that is under way for an
-epoch, because the oldest epoch can be freed only by rounds that would then
+epoch, because the epochs in use can be freed only by rounds that would then
 wait behind it. A format change is never refused for this, because its
 switch comes after every run has ended, when the epochs in use are freed by
 rounds already buffered.
