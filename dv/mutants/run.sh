@@ -6,6 +6,10 @@
 # MUTANT_WORK and MUTANT_TABLE (another table, to try the runner itself).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+
+# Every copy builds in its own build folder, so variables given to make
+# mutants (BUILD among them) must not reach the copies' builds
+unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL
 waivers=$PWD/dv/mutants/waivers.tsv
 export table=${MUTANT_TABLE:-$PWD/dv/mutants/table.tsv} work=${MUTANT_WORK:-$PWD/build/mutants}
 export limit=${MUTANT_TIMEOUT:-600} cxxflags=${MUTANT_CXXFLAGS:--O1 -std=c++17}
