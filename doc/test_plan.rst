@@ -18,7 +18,7 @@ Unit tests
 .. csv-table::
    :header: Target, Unit, What it covers
 
-   test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants, the model's mirrored constants compared with the shared definitions header, and the header reader on the literal forms it takes and refuses"
+   test-model, reference model, "hand-worked windows (a pair, lone defects next to each boundary, erasure, a measurement error on the commit line, every stabilizer firing) and thousands of random windows at every odd distance, W 2 to 34, both noise models, all bases, erasure on and off, with the model's own invariants, the model's mirrored constants compared with the shared definitions header, the header reader on the literal forms it takes and refuses, and the configuration epochs: an in-place set opening at the next first beat of any stream, replacing and cancelling a pending set, a write in the cycle of a first beat, the format switch held by a stream whose last round was dropped for overflow, both examples of the interface (the mode change while another stream drains, and EPOCH_FULL at d = 17 with W = 34), a dropped packet and an unused newest epoch freeing their entries, and entries freed out of order across streams"
    test-tile, vertex tile, "every phase on one tile or a few tiles against hand-derived states, link handshake"
    test-array-smoke, tile array, "3x3x4 and full array respond to commands and go quiet"
    test-array, tile array, "state after every phase compared with the model on random windows, chain merge 5-30-50, every stabilizer firing, lone boundary defects, random initial layer store with W below 34, every token root inside the loaded layers"
@@ -75,6 +75,28 @@ window's last round to the last output beat of its last record, and reports
 percentiles. A cycle watchdog fails any test that makes no output progress
 for too long.
 
+The model sees the events in the order and at the cycles that the interface
+gives for configuration epochs (section "Configuration epochs"). A packet
+takes its epoch in the cycle its first beat is accepted, and its round is
+handed to the model at its TLAST beat, or dropped there. A CONFIG write
+reaches the model in its cycle ``T``, after a first beat accepted in the
+same cycle, and a record counts as sent for it three cycles after its last
+beat. Every read of CONFIG, ACTIVE and STATUS (PENDING, BAD_CONFIG and
+EPOCH_FULL) is compared with the model as it stood when the read address was
+accepted, and the harness reads all three after every CONFIG write, so the
+outcome of each write is checked. Nothing the harness expects follows from
+the time the block takes to decode.
+
+Two inputs take effect at a cycle that the interface leaves open, and the
+harness fails a case that depends on them rather than pick one reading. A
+dropped packet frees its epoch at some point after its TLAST beat, so a
+CONFIG write that needs an epoch entry fails the case when a drop in the 8
+cycles up to its ``T``, or a packet whose fate the case has not yet read
+from DROP_OVF, decides whether an entry is free. A dropped final packet ends
+the next window formed after it, so the case fails when the model's newest
+window of that stream ends on the marked round and the last record of the
+window before it had not left before the drop.
+
 Each test reads its case file from ``dv/tests/cases/`` (configuration, noise,
 seeds and the sequence of steps). A test in CI must finish in under a
 minute.
@@ -87,7 +109,7 @@ minute.
    test-top-dist-large, "dist_11.txt, dist_13.txt, dist_15.txt, dist_17.txt", "one stream at distance 11, 13, 15 and 17: basis X phenomenological, basis Z code-capacity with erasure, both bases with erasure, both bases at the reset configuration (W 34)"
    test-top-traffic, traffic.txt, "four streams at distance 9 with erasure, then logical output with staggered starts, then three streams at distance 5 in code-capacity mode, with input gaps (p = 0.3) and output backpressure (p = 0.4)"
    test-top-reset, reset.txt, "reset in mid-decode and in mid-packet, an AXI4-Lite read and a packet in the first cycle after each reset, then new runs compared with a fresh model and WORST_CYC against the decodes since the last reset"
-   test-top-config, config.txt, "every refused configuration (distance 0, 1, 4, 18 and 19, window 0, 1, 33, 35 and 36, basis 3, two and four streams above distance 9, a refused write while a set is pending), the interrupt mask and W1C, a short and a long packet, TID 2 and 3 with two streams, a short final packet that ends a run"
+   test-top-config, config.txt, "every refused configuration (distance 0, 1, 4, 18 and 19, window 0, 1, 33, 35 and 36, basis 3, two and four streams above distance 9, a refused write while a set is pending), the interrupt mask and W1C, a short and a long packet, TID 2 and 3 with two streams, a short final packet that ends a run once the windows before it have left"
    test-top-corners, corners.txt, "a round in which every stabilizer fires, clusters on both boundaries (distance 3 at p = 0.12), measurement errors across the commit line, lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph"
    test-top-overflow, "overflow.txt, endmark.txt", "output held until ingest overflows, seven more rounds with finals among them dropped, then released, each round classified through DROP_OVF; a short final packet while windows of the stream wait behind a held output"
    test-top-review-writeback, review_writeback.txt, "second review case 12"
@@ -98,14 +120,20 @@ minute.
    test-top-d5-dist, "dist_03.txt, dist_05.txt, overflow.txt", "the harness built at distance 5 with W = 10 (16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d3-dist, dist_03.txt, "the harness built at distance 3 with W = 6 (one-level trees, 16 round slots per stream), rounds spaced 575 cycles apart"
    test-top-d5-limit, build_limit.txt, "on the distance-5 build, distance 7 and W = 12 refused with BAD_CONFIG and the old configuration kept"
+   test-top-epoch-full, epoch_full.txt, "d = 17, W = 34, one stream: a new W written after each of the first four packets, so rounds 0 to 3 open epochs 0 to 3 and the fourth write is refused with EPOCH_FULL, with CONFIG, ACTIVE and PENDING unchanged; a set equal to ACTIVE and a format change still accepted; 36 more packets with no input stall of 32 cycles; the same W accepted once every record has left"
+   test-top-epoch-timing, epoch_timing.txt, "d = 5, W = 2, so every round starts a window that shows its epoch: a write taking effect in the cycle of a first beat (that packet opens the set pending before, and the write is checked against it, including a write equal to ACTIVE before the opening), and writes landing between a first beat and its TLAST (the packet's later beats wait until the write has taken effect)"
+   test-top-epoch-held, epoch_held.txt, "d = 5, basis X, one stream, output held while 24 rounds of W = 10 and then 20 of W = 2 arrive (measurement errors p = 0.08, so windows toggle their first buffer layer), then released; write-back cover point and the residual check required"
+   test-top-epoch-drain, epoch_drain.txt, "the interface's example: two streams at d = 9, W = 18, basis both, no stagger on stream 0 (ROUND_PERIOD 65535); stream 1 sends its final round and drains under epoch 0 while stream 0 gets W = 10 after round 40 and basis X after round 44, so its window 36 to 53 is decoded as W = 18 in both bases and the next ones as W = 10 in basis X"
+   test-top-soak-inplace, soak_inplace.txt, "one d = 5 run whose W (34, 4, 8, 2, 12, then 6 and 10 in the next run), basis, noise model and output format change in place 200 cycles after its last round, while its earlier windows may still wait; the first window (W = 34 less the stagger) holds epochs 1 to 4 until round 24, so the code-capacity, W = 2 and W = 12 sets are refused with EPOCH_FULL"
+   test-top-streams-modes-short, streams_modes_short.txt, "a shorter form of soak_streams_modes.txt: four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), in-place changes of basis, W (10, 6, 4), noise model and output format written 200 cycles after the last round while other streams drain"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
-   test-top-slices3, "the 23 case files of the full-size targets", "every case of the targets in this table that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
+   test-top-slices3, "the case files of the full-size targets", "every case of the targets in this table that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
    test-top-overflow-d17, overflow_d17.txt, "output held until ingest overflows at d = 17, W = 34, basis both, seven more rounds with finals among them, then released; interrupt and OVERFLOW checked, records bit-exact after the release"
    test-top-overflow-d9x4, overflow_d9x4.txt, "the same on four streams at d = 9, W = 18, basis both, until every stream has dropped rounds, five more per stream with finals among them"
-   test-top-soak, soak_streams_modes.txt, "four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), and in-place changes of basis, W, noise model and output format written 200 cycles after the last round, while earlier windows of the streams may still wait; a known failure (see Soak)"
+   test-top-soak, soak_streams_modes.txt, "four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), and in-place changes of basis, W, noise model and output format written 200 cycles after the last round, while earlier windows of the streams may still wait"
    test-top-soak, soak_streams_drained.txt, "the same stimulus on another seed, with every change written after a check step has waited for every record"
-   test-top-soak, soak_inplace.txt, "one d = 5 run whose W (34, 4, 8, 2, 12, then 6 and 10 in the next run), basis, noise model and output format change in place 200 cycles after its last round, the first window cut from a stagger taken at W = 34; a known failure (see Soak)"
+   test-top-soak, soak_inplace.txt, "as in test-top-soak-inplace"
    test-top-soak, soak_inplace_drained.txt, "the same changes on another seed, each written after a check step has waited for every record"
    test-top-soak, soak_distances.txt, "every distance from 3 to 17 in turn with W 34, 4, 2, 30, 12, 6, 34 and 2, a format switch before each, every basis, code-capacity and erasure mixed, noise of 0.5% to 3%"
    test-top-soak, soak_heavy.txt, "noise of 2.5% to 3% at d = 7, 9, 5 and 11 with W 10, 6, 2 and 22, erasure, all-fire rounds (one on a fresh reference), output backpressure (p = 0.2)"
@@ -116,96 +144,114 @@ Every case also checks that ``s_axis_tready``, ``m_axis_tvalid``, the
 AXI4-Lite ready and valid outputs and ``irq`` stay low from the second cycle
 of every reset while transfers are offered, that no write response or read
 data arrives unasked, and, for every run that ends with a final round and no
-drop or configuration change inside it, that the accumulated masks leave the
-true error of the run without syndrome (the residual check).
+drop inside it, that the accumulated masks leave the true error of the run
+without syndrome (the residual check). The check runs in each basis in which
+every round of the run has a mask record, so a run whose basis or output
+format changes inside it is checked in the bases it keeps throughout, and
+each check counts as the ``residual`` cover point.
 
 Status
 ~~~~~~
 
-Every top-level target above except test-top-slices3, test-top-soak and
-the three added with the target runs passed on the design as of this revision, and each took
-under a minute on the project machine.
+The targets of the table above were last run on the RTL of commit 8ccc19a,
+the first with the epoch rule in the register block, ingest, window manager,
+commit unit and output. Each case file ran on its own with the CI build of
+the harness, up to seven side by side, on the shared machine at a load
+average near 30, so the wall times below are several times those of an idle
+machine (about 1,000 cycles a second). Every case of the targets above on
+the main full-size build and on the distance-5 and distance-3 builds passed
+except epoch_drain.txt.
 
-``make test-top-slices3 JOBS=3`` ran all 23 case files on the three-slice
-build and every case passed, with the bound checkers on. The runs took 33
-minutes in all on the shared machine, at a load average between 8 and 25.
-Most cases took under a minute there. The longest were traffic.txt (336 s),
-writeback_full_rate.txt (277 s), reset.txt and overflow.txt (163 s each)
-and corners.txt (144 s). The target stays out of CI because its second
-full-size model build takes about eleven minutes of two cores on an idle
-machine, as does the main one. For this run it took 36 minutes of two and
-then three jobs on the shared machine. CI runs corners.txt on the same build
-(test-top-slices3-corners).
+.. csv-table::
+   :header: Case, Cycles, Records, Result, Wall time
 
-The harness was also checked to fail when the model is fed one wrong
-stabilizer bit. The three targets added with the target runs
-(test-top-target-d17, test-top-overflow-d17 and test-top-overflow-d9x4)
-passed on the optimised build of the same harness, in 117,612, 25,540 and
-93,003 cycles. They were not timed on the CI build. At the rate quoted for
-that build, about 1,000 cycles a second, the distance-17 form takes about
-two minutes and the other two well under. After the harness changes for the
-target runs, the cases overflow.txt, endmark.txt, dist_17.txt,
-review_stagger.txt and traffic.txt were run again on the optimised build and
-passed. The unit targets are owned by their units and their state is not
-recorded here.
+   epoch_full.txt, "10,696", 140, passed, 124 s
+   epoch_timing.txt, "8,467", 23, passed, 95 s
+   epoch_held.txt, "12,019", 44, passed, 127 s
+   epoch_drain.txt, "208,470", none after round 63 of stream 0, "failed, see below", "1,739 s"
+   soak_inplace.txt, "13,364", 92, passed, 140 s
+   streams_modes_short.txt, "19,704", 158, passed, 201 s
+   config.txt, "8,559", 90, passed, 101 s
+   reset.txt, "35,161", 116, passed, 161 s
+   traffic.txt, "37,667", 710, passed, 381 s
+   writeback_full_rate.txt, "133,171", "1,400", passed, "1,100 s"
+   target_d17_short.txt, "117,559", 400, passed, "1,078 s"
+   overflow_d9x4.txt, "92,625", 752, passed, 851 s
+
+The other full-size cases (smoke, the eight distance cases, corners,
+overflow, endmark, the four review cases, overflow_d17 and cov_endmark_idle)
+passed in 4,015 to 30,856 cycles, and the distance-5 and distance-3 builds
+passed dist_03.txt, dist_05.txt, overflow.txt and build_limit.txt. The three
+longest CI cases (writeback_full_rate.txt, target_d17_short.txt and
+overflow_d9x4.txt) take more than a minute at 1,000 cycles a second.
+
+epoch_drain.txt fails on the block, and the specification says the block is
+wrong. A one-stream form shows the fault: seed 4118, d = 9, W = 18, basis X,
+ROUND_PERIOD 65535 (so k = 0), 45 rounds back to back, W = 10 written after
+round 44, then rounds 45 to 70 with round 70 final. The windows at rounds 45,
+50, 55 and 60 start with rounds of the W = 10 epoch and must commit five
+rounds each. The block sends rounds 45 to 49 and 50 to 54, then, after a gap
+of 1,034 cycles, rounds 55 to 63 one after the other, and its record of round
+63 differs from the one of the model's window of rounds 60 to 69. The gap and
+the run of nine records fit a window of 18 layers at round 55. With two streams (the case itself) stream 0 sends
+nothing after round 63 and the watchdog ends the run. The target stays
+outside CI until the case passes.
+
+Three existing cases changed with the epoch rule and the new harness, and
+none of their records was edited. soak_inplace.txt and
+soak_inplace_drained.txt no longer require the ``codecap`` cover point,
+because their first window holds epochs 1 to 4 until round 24, so the
+code-capacity set is refused with EPOCH_FULL, and they require
+``epoch_full`` instead. config.txt waits 3,000 cycles before its short
+final packet, because the window that mark ended depended on decode time.
+reset.txt and soak_reset.txt wait 200 and 300 cycles before their first
+reset. The old harness handed rounds to the model when it queued them, and
+the reset came before most of those packets had left, so the decode that
+these resets were meant to cut had only happened in the model.
+
+Before the epoch rule, ``make test-top-slices3 JOBS=3`` ran the 23 case
+files that the full-size targets had then on the three-slice build, and
+every case passed with the bound checkers on, in 33 minutes on the shared
+machine. The target stays out of CI because its second full-size model
+build takes about eleven minutes of two cores on an idle machine, as does
+the main one. CI runs corners.txt on the same build
+(test-top-slices3-corners), which has not yet been run on the RTL with the
+epoch rule.
+
+Before the epoch rule, the harness was also checked to fail when the model
+is fed one wrong stabilizer bit. The optimised build of the harness (``make
+harness-fast``) was not run with the epoch rule, so the target runs below
+are those of the RTL before it. The unit targets are owned by their units
+and their state is not recorded here.
 
 Soak
 ~~~~
 
 ``make test-top-soak`` runs the eight ``soak_*`` cases on the CI build of
-the harness, one after the other. Unlike the other targets it goes on after
-a failing case, so one run lists every failure, and it fails at the end if
-any case failed. It stays outside CI and outside the merged coverage run,
-because two of its cases fail and because it takes about 278,000 cycles in
-all (over four minutes at the CI build's rate).
+the harness. It stays outside CI because it takes about 400,000 cycles in
+all. CI runs soak_inplace.txt itself (test-top-soak-inplace) and
+streams_modes_short.txt, a shorter form of soak_streams_modes.txt
+(test-top-streams-modes-short).
 
 .. csv-table::
    :header: Case, Cycles, Records, Windows, Result
 
-   soak_counters.txt, "51,621", 404, 82, passed
-   soak_distances.txt, "45,744", 336, 85, passed
-   soak_heavy.txt, "59,432", 265, 77, passed
-   soak_inplace.txt, "2,149", none, none, "failed, see below"
-   soak_inplace_drained.txt, "24,728", 120, 46, passed
-   soak_reset.txt, "18,177", 152, 62, passed
-   soak_streams_drained.txt, "73,646", 343, 122, passed
-   soak_streams_modes.txt, "2,799", none, none, "failed, see below"
+   soak_counters.txt, "55,741", 406, 86, passed
+   soak_distances.txt, "46,480", 336, 85, passed
+   soak_heavy.txt, "68,325", 265, 81, passed
+   soak_inplace.txt, "13,364", 92, 24, passed
+   soak_inplace_drained.txt, "21,580", 116, 32, passed
+   soak_reset.txt, "21,508", 153, 62, passed
+   soak_streams_drained.txt, "95,349", 466, 68, passed
+   soak_streams_modes.txt, "77,944", 466, 65, passed
 
-The figures are from the last run of ``make test-top-soak``, which took 6
-minutes 2 seconds of wall time on the shared machine. The cycles of a
-failing case are the cycle of its first mismatch, after which the case
-stops.
-
-Both failures are the same known issue, and we think it lies in the model
-rather than in the block. In each case an in-place CONFIG change is written
-200 cycles after the last round, when an earlier window of the same stream
-can still be waiting or in decode, and the next window of that stream comes
-out with the new settings. In soak_streams_modes.txt (seed 9101) the record
-of round 2 of stream 1, the first of its second window, is a logical record
-in the block and a mask record in the model. In soak_inplace.txt (seed 6161)
-the model decodes the window that starts at round 3 of stream 0 in both
-bases with W = 4, and the block sends mask records of rounds 3, 4 and 5 in
-basis X with no Z record between them, which fits only the W = 8, basis X
-set written after the window's last round. The model builds every window
-as soon as its last round arrives, because it decodes and commits at once,
-so it reads the settings at that moment. The specification (section
-"Windows") starts a window at the stream's commit pointer, the oldest round
-not yet committed, so a window cannot become ready, and its settings cannot
-be read, before the window before it has committed. The block's records fit
-that rule. The ports do not show whether the block reads the settings when
-the window becomes ready or only when it is loaded, so the soak cannot tell
-those apart. The drained copies of the two cases, with every change written
-after a check step has waited for every record, pass.
-
-The same early build also moves a window's end. In a probe run by hand and
-not kept as a case (d = 5, W = 2, basis both, output held over nine rounds,
-then a short final packet and the release), the model had already built the
-window of rounds 7 and 8 as an open one that commits round 7, so it expects
-a final window of round 8 alone. The block builds that window only after the
-end mark and decodes it as a final window of rounds 7 and 8, so its X record
-of round 8 comes where the model expects the Z record of round 7. The case
-endmark.txt also drops a final packet behind a held output and passes. We
-did not work out which of its windows keep it clear of the difference.
+The figures come from runs of each case on its own with the CI build at
+commit 8ccc19a, as in the status above, not from one run of the target. In
+soak_inplace.txt the fourth, fifth and sixth in-place writes are refused
+with EPOCH_FULL, because the rounds of the first window's four epochs are
+all still buffered. In soak_inplace_drained.txt, whose writes each wait for
+every record, only the fourth is refused for the same reason, and the later
+sets take effect, so the code-capacity set reaches no window in either case.
 
 Case files
 ~~~~~~~~~~
@@ -220,9 +266,11 @@ for every expected record.
 
    seed, value, "seed of the noise, gaps, backpressure and the random initial state"
    cover, names, cover points that must be hit by the end of the case
-   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical", "writes a valid CONFIG, checks read-back, PENDING and ACTIVE, and passes it to the model"
+   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect"
+   check_config, none, "waits for a write started with ``at`` and reads STATUS, CONFIG and ACTIVE against the model"
+   input_stall, below, "waits for the input to be idle and fails when ``s_axis_tready`` stayed low against a beat for ``below`` cycles or more since the last such step"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
-   period, cycles, "writes ROUND_PERIOD and checks the read-back; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
+   period, cycles, "writes ROUND_PERIOD, checks the read-back and passes it to the model; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
    noise, "data, meas, erase, independent", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``; the final round of a run has no measurement error"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
@@ -315,7 +363,7 @@ Corner cases of the requirements
    a cluster that touches both boundaries, "test-top-corners, test-peel"
    a cluster that straddles the commit line, "test-top-corners, test-peel"
    a round in which every stabilizer fires, "test-top-corners, test-array"
-   a mode change while another stream drains, "test-top-review-config, test-csr"
+   a mode change while another stream drains, "test-top-epoch-drain, test-top-review-config, test-csr"
    output backpressure held until ingest overflows, "test-top-overflow"
 
 Second review cases
@@ -363,7 +411,7 @@ moves.
    drop_overflow, a round dropped for overflow
    drop_framing, a packet dropped for framing
    dropped_final, a dropped packet with the final mark
-   format_switch, a new epoch opened at ingest
+   format_switch, a set with a format change opened at ingest
    backpressure, an output beat held by ``m_axis_tready``
    input_gap, an input beat with ``s_axis_tvalid`` low inside a packet
    reset_traffic, a reset while traffic is in flight
@@ -371,6 +419,11 @@ moves.
    straddle, a cluster with vertices on both sides of the commit line
    all_fire, a layer in which every stabilizer of the code has an event
    bad_config / irq, a refused configuration and the interrupt sequence
+   epoch_open, an in-place set opened by a first beat
+   epoch_full, a CONFIG write refused with EPOCH_FULL
+   write_at_first_beat, a CONFIG write taking effect in the cycle a first beat is accepted
+   write_inside_packet, a CONFIG write taking effect between a first beat and its TLAST
+   residual, a run whose accumulated masks were checked against its true error
 
 Targets
 -------

@@ -1070,8 +1070,8 @@ int CaseRunner::run() {
   for (const auto& item : tb_->cover) {
     std::printf(" %s=%llu", item.first.c_str(), static_cast<unsigned long long>(item.second));
   }
-  std::printf("\n  %llu records and %llu windows checked, %d runs with a clean residual "
-              "(%d run bases without a mask record for every round), %llu CONFIG writes, "
+  std::printf("\n  %llu records and %llu windows checked, %d residual checks of a run and basis "
+              "passed (%d run bases without a mask record for every round), %llu CONFIG writes, "
               "%llu cycles\n",
               static_cast<unsigned long long>(tb_->records_checked),
               static_cast<unsigned long long>(tb_->windows_checked), tb_->runs_checked,

@@ -196,6 +196,28 @@ $(eval $(call harness_full_test,test-top-writeback-full-rate,writeback_full_rate
 
 TEST_TARGETS += test-top-writeback-full-rate
 
+# Configuration epochs at the ports: in-place writes until EPOCH_FULL, writes
+# meeting a first beat and the inside of a packet, a W change behind a held
+# output, and the interface's example of a mode change while a stream drains.
+# The last fails on the block as a known issue (see the test plan) and stays
+# outside CI until it passes.
+EPOCH_TESTS := test-top-epoch-full test-top-epoch-timing test-top-epoch-held
+.PHONY: $(EPOCH_TESTS) test-top-epoch-drain
+$(eval $(call harness_full_test,test-top-epoch-full,epoch_full))
+$(eval $(call harness_full_test,test-top-epoch-timing,epoch_timing))
+$(eval $(call harness_full_test,test-top-epoch-held,epoch_held))
+$(eval $(call harness_full_test,test-top-epoch-drain,epoch_drain))
+
+# In-place changes written while windows are in flight: soak_inplace.txt
+# itself, and a shorter form of soak_streams_modes.txt, which takes about
+# 78,000 cycles
+.PHONY: test-top-soak-inplace test-top-streams-modes-short
+$(eval $(call harness_full_test,test-top-soak-inplace,soak_inplace))
+$(eval $(call harness_full_test,test-top-streams-modes-short,streams_modes_short))
+
+HARNESS_TESTS += $(EPOCH_TESTS) test-top-soak-inplace test-top-streams-modes-short
+TEST_TARGETS += $(EPOCH_TESTS) test-top-soak-inplace test-top-streams-modes-short
+
 # Mixed-mode soak of the whole block. It takes several minutes, so it stays
 # outside CI.
 SOAK_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/soak_*.txt))))
