@@ -178,6 +178,11 @@ except epoch_drain.txt.
    target_d17_short.txt, "117,559", 400, passed, "1,078 s"
    overflow_d9x4.txt, "92,625", 752, passed, 851 s
 
+The five new CI targets then ran through make on the same build (``make -j3
+test-top-epoch-full test-top-epoch-timing test-top-epoch-held
+test-top-soak-inplace test-top-streams-modes-short``), and each passed in 30
+to 43 seconds at a load average near 40.
+
 The other full-size cases (smoke, the eight distance cases, corners,
 overflow, endmark, the four review cases, overflow_d17 and cov_endmark_idle)
 passed in 4,015 to 30,856 cycles, and the distance-5 and distance-3 builds
@@ -215,8 +220,8 @@ every case passed with the bound checkers on, in 33 minutes on the shared
 machine. The target stays out of CI because its second full-size model
 build takes about eleven minutes of two cores on an idle machine, as does
 the main one. CI runs corners.txt on the same build
-(test-top-slices3-corners), which has not yet been run on the RTL with the
-epoch rule.
+(test-top-slices3-corners), which passed on the RTL of commit 8ccc19a in
+26,261 cycles.
 
 Before the epoch rule, the harness was also checked to fail when the model
 is fed one wrong stabilizer bit. The optimised build of the harness (``make
