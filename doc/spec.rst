@@ -224,15 +224,62 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 Once the inputs of the array rest (no command, load beat or access, and every
-token taken in the cycle it is offered), the completion root falls within
+token taken in the cycle it is offered), the completion root falls within a
+bound that depends on the phase the last command set. We count cycles of rest
+from 0 in the cycle after the last input, and from the bound on the root is
+low. On the 3 x 3 x 4 array the bounds are:
+
+.. csv-table::
+   :header: Last command, No slices, One slice per link, Basis
+
+   "LOAD, PEEL", 7, 7, proved on the whole array
+   GROW, "1,273", "3,433", "tile measures proved on the whole array, their sum by hand"
+   ODD, "2,137", "5,737", "tile measures proved on the whole array, their sum by hand"
+   MERGE, "49,116", "62,940", "argument below, simulation only"
+
+The proofs (``make formal-completion``) read the whole array with its
+command, completion and token trees and its links, at any legal distance and
+depth, from any state that the window manager's rules reach. They rest on
+lemmas that hold in every such state: a command reaches tiles with no
+message, scan or token in flight and no work left, every message in flight
+and every job in stage 1 carries the kind of the current phase, a scan in
+stage 1 finds every output of its tile free, and tokens exist only in MERGE.
+
+After LOAD and PEEL no tile scans, so only the jobs of the last inputs drain.
+The last input reaches the tiles ``CMD_DEPTH`` cycles later, its job leaves
+stage 1 two cycles after that, and the root is low from cycle 7 of rest. A
+witness shows the root still high in cycle 6.
+
+For GROW and ODD each tile keeps a measure of the work it still holds. Every
+vertex with work left weighs 12 (32 with one slice). In GROW that is a vertex
+with parity and without busy, in ODD a busy vertex and also a vertex without
+parity, which may still receive the odd flag. To that come the messages the
+tile has in flight, counted down through their handshake states, its time
+pushes and the scan it has picked or holds in stage 1. A message that a
+neighbour has taken stays with its sender until the handshake closes, so
+nothing a neighbour does raises a tile's measure. The proofs show that at
+rest no tile measure rises, that each stays within its maximum ``M`` (70 for
+GROW and 118 for ODD, 190 and 318 with one slice), that some tile measure
+falls at least every second cycle until the array is still (no message, job,
+token or work left), that a still array stays still, and that the root falls
+5 cycles later. From cycle 4 of rest on, every second cycle lowers the sum of
+the nine measures, so the bound is ``4 + 2 (9 M + 2) + 5``. This sum is the one step taken by hand. The solvers
+did not get through additions over the nine tiles, not even the bare fact
+that a sum of smaller terms is smaller, so no proved property adds the
+measures. The simulation twin asserts the bound itself.
+
+For MERGE no bound is proved. A vertex that receives a larger root over a
+fully grown edge turns busy to answer it with no root falling, so a measure
+has to charge the answer to a later root decrease, and with roots up to 36
+every such measure we tried came out as loose as the argument below. MERGE
+keeps the argued bound
 
 ``B = (2P + 2)(Q + D) + D + C``
 
-cycles, where ``P`` is the longest path through the vertices in hops, ``Q``
-the time a tile needs to finish its own work once nothing arrives, ``D`` the
-longest wait for the token tree and ``C`` the depth of the completion tree.
-With ``L`` layers, ``s`` retiming slices per link and the tree shape of the
-array:
+where ``P`` is the longest path through the vertices in hops, ``Q`` the time
+a tile needs to finish its own work once nothing arrives, ``D`` the longest
+wait for the token tree and ``C`` the depth of the completion tree. With
+``L`` layers, ``s`` retiming slices per link and the tree shape of the array:
 
 .. csv-table::
    :header: Term, Rule, 3 x 3 x 4, 18 x 8 x 34
@@ -245,38 +292,29 @@ array:
    ``C``, "``CPL_DEPTH`` (``LEVELS``)", 2, 4
    ``B``, "``(2P + 2)(Q + D) + D + C``", "49,116", "476,420,074"
 
-The values are for links without slices. With three slices ``S`` is 26 and
-``B`` is 90,588 at 3 x 3 x 4.
+The values are for links without slices. With one slice ``B`` is 62,940 at
+3 x 3 x 4 and with three 90,588.
 
 We count hops as follows. In MERGE the smallest ID of a component sits on
 its own vertex from the start. The first message of the phase reaches that
 vertex after at most ``P`` hops, the vertex answers every larger root it
 receives, and its ID then reaches every other vertex after at most ``P``
 more hops. Two further hops carry the last messages with a larger root and
-their answers. ODD passes the odd flag along at most ``P`` hops and GROW
-sends one message per grown edge, and neither phase answers a message.
+their answers. A hop costs at most ``Q + D``. While nothing arrives, a tile
+makes at most ``3 L^2`` scans, because each of its ``L`` vertices scans once
+for its own work, once for every smaller root it adopts from the other layers
+(at most ``L - 1``), and once for every larger root it answers (at most
+``L - 1`` from each time neighbour). Each scan starts within ``S`` cycles,
+and ``S`` holds the acknowledge of the neighbour (``A``), the extra latency of
+the slices in both directions and the pipeline. A token report can wait ``D``
+cycles for a free token-tree node. After the last tile is quiet the token
+tree empties within ``D`` cycles and the completion tree within ``C``. ``A``
+and ``S`` at ``s = 0`` are proved on one tile at any position, and the hop
+and scan counts are this argument.
 
-A hop costs at most ``Q + D``. While nothing arrives, a tile makes at most
-``3 L^2`` scans, because each of its ``L`` vertices scans once for its own
-work, once for every smaller root it adopts from the other layers (at most
-``L - 1``), and once for every larger root it answers (at most ``L - 1`` from
-each time neighbour). Each scan starts within ``S`` cycles, and ``S`` holds
-the acknowledge of the neighbour (``A``), the extra latency of the slices in
-both directions and the pipeline. A token report can wait ``D`` cycles for a
-free token-tree node. After the last tile is quiet the token tree empties
-within ``D`` cycles and the completion tree within ``C``.
-
-``A`` and ``S`` at ``s = 0`` are proved on one tile of the 3 x 3 x 4 array
-at any position, with the port roles and access selects that the array's row
-and column decode gives that position at any legal distance, and the
-completion-tree term on the whole array (``make formal-completion``). Every
-position uses the same tile, and neither its job pick nor its handshake
-depends on the size of the array, so the full-size column uses the same
-``A`` and ``S``. The hop count and the scan count are the argument above,
-and the whole bound is asserted in simulation.
-
-The bound is far above what decodes take, because every term is a worst
-case. The longest activity after the last input seen in random decodes on
+Links with more than one slice are covered by none of the proofs, and the
+full-size array by the argument only. The bounds are far above what decodes
+take. The longest activity after the last input seen in random decodes on
 3 x 3 x 4 was 73 cycles without slices and 100 with three
 (``make formal-sim``).
 
