@@ -125,18 +125,19 @@ pnr-array: synth-pnr-array
 	  -G ROWS=6 -G SLOTS=2 -G LAYERS=10)
 
 # Concurrent twins of the formal proofs on Poppy: random decodes on the
-# 3x3x4 array with every bound checker, with link slices 0 and 3. Poppy
-# exits 1 on $error and on a failed assertion. The layer store has no reset,
-# so each run starts it from random two-state values of its own seed.
+# 3x3x4 array with every bound checker, the completion checker included, with
+# link slices 0, 1 and 3. Poppy exits 1 on $error and on a failed assertion.
+# The layer store has no reset, so each run starts it from random two-state
+# values of its own seed.
 
 POPPY             ?= poppy
 FORMAL_SIM_OUT    := $(BUILD)/formal_sim
 FORMAL_SIM_SEEDS  ?= 1 2 3
-FORMAL_SIM_SLICES ?= 0 3
+FORMAL_SIM_SLICES ?= 0 1 3
 FORMAL_SIM_WINDOWS ?= 60
 FORMAL_SIM_FILES  := -Irtl/include -f rtl/kuf_tile_array.f rtl/checkers/kuf_array_checker.sv \
   rtl/checkers/kuf_link_checker.sv rtl/checkers/kuf_tile_checker.sv \
-  dv/array_smoke/kuf_array_random_tb.sv
+  rtl/formal/kuf_completion_checker.sv dv/array_smoke/kuf_array_random_tb.sv
 
 .PHONY: formal-sim
 formal-sim:
