@@ -246,9 +246,9 @@ and every job in stage 1 carries the kind of the current phase, a scan in
 stage 1 finds every output of its tile free, and tokens exist only in MERGE.
 
 After LOAD and PEEL no tile scans, so only the jobs of the last inputs drain.
-The last input reaches the tiles ``CMD_DEPTH`` cycles later, its job leaves
-stage 1 two cycles after that, and the root is low from cycle 7 of rest. A
-witness shows the root still high in cycle 6.
+The job of the last input reaches the tiles ``CMD_DEPTH`` cycles later and
+passes the tile pipeline, and the root is low from cycle 7 of rest. A witness
+shows the root still high in cycle 6.
 
 For GROW and ODD each tile keeps a measure of the work it still holds. Every
 vertex with work left weighs 12 (32 with one slice). In GROW that is a vertex
@@ -261,18 +261,19 @@ nothing a neighbour does raises a tile's measure. The proofs show that at
 rest no tile measure rises, that each stays within its maximum ``M`` (70 for
 GROW and 118 for ODD, 190 and 318 with one slice), that some tile measure
 falls at least every second cycle until the array is still (no message, job,
-token or work left), that a still array stays still, and that the root falls
-5 cycles later. From cycle 4 of rest on, every second cycle lowers the sum of
-the nine measures, so the bound is ``4 + 2 (9 M + 2) + 5``. This sum is the one step taken by hand. The solvers
-did not get through additions over the nine tiles, not even the bare fact
-that a sum of smaller terms is smaller, so no proved property adds the
-measures. The simulation twin asserts the bound itself.
+token or work left), that a still array stays still, and that the root is
+low 5 cycles later. From cycle 4 of rest on, every second cycle lowers the
+sum of the nine measures, so the bound is ``4 + 2 (9 M + 2) + 5``. This sum
+is the one step taken by hand. The solvers did not get through additions
+over the nine tiles, not even the bare fact that a sum of smaller terms is
+smaller, so no proved property adds the measures. The simulation twin
+asserts the bound itself.
 
 For MERGE no bound is proved. A vertex that receives a larger root over a
 fully grown edge turns busy to answer it with no root falling, so a measure
-has to charge the answer to a later root decrease, and with roots up to 36
-every such measure we tried came out as loose as the argument below. MERGE
-keeps the argued bound
+has to charge the answer to a later root decrease. With roots up to 36,
+every such measure we could find gives a bound at least as loose as the
+argument below, so MERGE keeps the argued bound
 
 ``B = (2P + 2)(Q + D) + D + C``
 
