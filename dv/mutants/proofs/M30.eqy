@@ -23,7 +23,7 @@ opt_clean
 [match *]
 nodefault
 gold-nomatch r1_valid_reg,r1_source_reg,r1_kind_reg
-gold-match clk,rst_n,id_base,row_code,row_north,row_south,column_code,column_west,column_east
+gold-match clk,rst_n,scan_en,id_base,row_code,row_north,row_south,column_code,column_west,column_east
 gold-match cfg_layers,cfg_commit_layers,cfg_final,cfg_time_edges,cmd_valid,cmd_code
 gold-match load_valid,load_layer,load_defect,load_erasure
 gold-match acc_valid,acc_op,acc_layer,acc_row_north,acc_row_own,acc_row_south,acc_slot_west,acc_slot_own,acc_slot_east
