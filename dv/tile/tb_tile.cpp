@@ -725,6 +725,37 @@ void directed_odd_toggle() {
   std::printf("directed odd toggle: %s\n", failures != before ? "FAIL" : "ok");
 }
 
+// Parity cleared on an odd root during GROW (distance 3, two layers). The scan
+// picks a word from the parity column a cycle before it reads it, so a toggle
+// written in between leaves the scan a word with clear parity, which must grow
+// nothing. Tile 2 holds an odd root in each layer. The scan takes layer 0 in
+// the first cycle of GROW and layer 1 two cycles later, and the toggle of the
+// layer 1 root runs at every delay around that second pick. Whichever comes
+// first, that root's half bits are either all of its edges or none.
+void directed_grow_toggle() {
+  if (kSlots != 2 || kRows < 4 || kLayers < 2) return;
+  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
+  for (int delay = 0; delay < 6; ++delay) {
+    int before = failures;
+    Bench bench(121 + delay);
+    bench.configure(3, 2, 1, true, true);
+    std::vector<int> defects = blank(2), erasures = blank(2);
+    defects[2] = defects[kTiles + 2] = 1;
+    bench.load(defects, erasures);
+    bench.run_phase(kMerge);
+    expect_word(bench, 1, 2, kTiles + 3, 0x00, 1, 1, 0, "grow toggle, merge");
+
+    bench.run_phase(kGrow, kTiles + 3, delay);
+    Bench::Response r = bench.access(kRead, 1, 2);
+    int half = static_cast<int>(r.word >> 13 & 0x3f);
+    CHECK(r.valid && !(r.word >> 20 & 1), "grow toggle, delay %d: word %06x still odd", delay,
+          r.word);
+    CHECK(half == 0 || half == r.role_edge, "grow toggle, delay %d: half %02x, edges %02x",
+          delay, half, r.role_edge);
+    std::printf("directed grow toggle, delay %d: %s\n", delay, failures != before ? "FAIL" : "ok");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -740,6 +771,7 @@ int main(int argc, char** argv) {
 
   if (!speed) directed();
   if (!speed) directed_odd_toggle();
+  if (!speed) directed_grow_toggle();
 
   uint64_t cycles = 0;
   for (int seed = first_seed; seed < first_seed + seeds && failures == 0; ++seed) {
