@@ -287,6 +287,23 @@ module kuf_array_checker #(
   a_bounded_completion :
   assert property (@(posedge clk) disable iff (!rst_n) idle_count >= COMPLETION_BOUND |-> !cpl_active);
 
+  // After LOAD and PEEL no tile scans, sends or holds a token, so the root
+  // falls once the last input has crossed the command tree, the tile pipeline
+  // and its write-back cycle, and the completion tree. This is 7 cycles on the
+  // 3x3x4 array, where it is proved, and only the tree depths change with size.
+  localparam int LOAD_PEEL_BOUND = LEVELS + `KUF_TILE_PIPE_DEPTH + 1 + CPL_DEPTH;
+
+  logic [`KUF_CMD_W-1:0] last_cmd;
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_cmd <= `KUF_CMD_NOP;
+    else if (cmd_valid) last_cmd <= cmd_code;
+  end
+
+  a_load_peel_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_cmd inside {`KUF_CMD_LOAD, `KUF_CMD_PEEL} && idle_count >= LOAD_PEEL_BOUND |-> !cpl_active)
+  else $error("array: completion root active %0d cycles after the last input of a LOAD or PEEL", $sampled(idle_count));
+
   // Inputs reach the tiles LEVELS cycles after the array ports
   logic [LEVELS:0] input_delay;
   always_ff @(posedge clk) begin
