@@ -298,66 +298,130 @@ for every expected record.
 Formal proofs
 -------------
 
-``make formal`` proves the tile-link handshake, root monotonicity and the
-parts of bounded completion on the 3 x 3 x 4 array without link slices, with
-SymbiYosys (``formal/kuf_array.sby`` and ``formal/kuf_tile.sby``). The
-harnesses (``rtl/formal/``) leave every input free within the rules the
-window manager keeps: one legal configuration held from reset, LOAD first
-with every layer in order, PEEL between a decode and the next LOAD, commands
-only after the completion rule has seen the array quiet, and never a load
-and an access in one cycle. The tile harness drives one tile at a free
-position of the array, held from reset. Its role, select and ID pins carry
-what the array's row and column decode (``kuf_tile_decode``) gives that
-position at the configured distance, so the tile proofs cover every position
-of the 3 x 3 array and every legal distance at once. A copy of the harness
-pinned to the corner tiles (row 0, slot 0 and row 2, slot 2) reached the
-stall witness as well. The neighbours may do anything the four-phase order
-allows, as long as they acknowledge within 8 cycles while the inputs rest,
-which ``tile_ack`` proves of every tile as a receiver. The prover takes one
-immediate assertion per property, and the layer stores are clock gated, so
-every task runs with multiple clocks at two solver steps per cycle.
+``make formal`` proves the tile-link handshake, root monotonicity and
+bounded completion on the 3 x 3 x 4 array with SymbiYosys
+(``formal/kuf_array.sby``, ``formal/kuf_tile.sby`` and
+``formal/kuf_completion.sby``). The harnesses (``rtl/formal/``) leave every
+input free within the rules the window manager keeps: one legal
+configuration held from reset, LOAD first with every layer in order, PEEL
+between a decode and the next LOAD, commands only after the completion rule
+has seen the array quiet, and never a load and an access in one cycle. The
+tile harness drives one tile at a free position of the array, held from
+reset. Its role, select and ID pins carry what the array's row and column
+decode (``kuf_tile_decode``) gives that position at the configured distance,
+so the tile proofs cover every position of the 3 x 3 array and every legal
+distance at once. A copy of the harness pinned to the corner tiles (row 0,
+slot 0 and row 2, slot 2) reached the stall witness as well. The neighbours
+may do anything the four-phase order allows, as long as they acknowledge
+within 8 cycles while the inputs rest, which ``tile_ack`` proves of every
+tile as a receiver. The prover takes one immediate assertion per property.
+The layer stores are clock gated, so the tasks of ``kuf_array.sby`` and
+``kuf_tile.sby`` run with multiple clocks at two solver steps per cycle. The
+completion tasks read a model in which ``formal/ungate.tcl`` has turned every
+clock gate into an enable of the flip-flops it clocks, and take one step per
+cycle.
 
 .. csv-table::
    :header: Target, Property, Engine, Depth, Wall time, Result
 
    formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included", smtbmc yices (k-induction), 8 steps (4 cycles), 73 s, proved
    formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 33 s, proved
-   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 37 s, proved
-   formal-tile_ack, "a tile at any position acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 74 s, proved
-   formal-tile_progress, "an active tile at any position with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 63 s, proved
+   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 32 s, proved
+   formal-tile_ack, "a tile at any position acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 30 s, proved
+   formal-tile_progress, "an active tile at any position with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 37 s, proved
+   formal-cpl_lemmas, "the completion lemmas in every reachable state, and the root low from cycle 7 of rest after LOAD and PEEL", smtbmc yices (k-induction), 12 steps (12 cycles), 45 s, proved
+   formal-cpl_grow, "at rest in GROW no tile measure rises or exceeds 70, some tile measure falls at least every second cycle until the array is still, a still array stays still and the root falls 5 cycles later (lemmas assumed)", smtbmc yices (k-induction), 6 steps (6 cycles), 48 s, proved
+   formal-cpl_odd, "the same for ODD, with a tile maximum of 118 (lemmas assumed)", smtbmc yices (k-induction), 6 steps (6 cycles), 57 s, proved
+   formal-cpl_lemmas_s1, "as cpl_lemmas, one retiming slice per link", smtbmc yices (k-induction), 12 steps (12 cycles), 44 s, proved
+   formal-cpl_grow_s1, "as cpl_grow, one slice per link, tile maximum 190", smtbmc yices (k-induction), 8 steps (8 cycles), 57 s, proved
+   formal-cpl_odd_s1, "as cpl_odd, one slice per link, tile maximum 318", smtbmc yices (k-induction), 8 steps (8 cycles), 77 s, proved
    formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, "60 steps, reached at step 19", 51 s, reached
    formal-reach_root, "a root falls (must fail)", abc bmc3, "60 steps, reached at step 17", 55 s, reached
    formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, "80 steps, reached at step 25", 68 s, reached
    formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, "60 steps, reached at step 27", 10 s, reached
+   formal-reach_cpl_idle, "the root still active in cycle 6 of rest after LOAD or PEEL (must fail)", abc bmc3, "24 steps, reached at step 10", 42 s, reached
+   formal-reach_cpl_grow, "the array not yet still in cycle 8 of rest in GROW (must fail)", abc bmc3, "30 steps, reached at step 16", 163 s, reached
+   formal-reach_cpl_odd, "an ODD cycle from cycle 6 of rest on in which no tile measure falls (must fail)", abc bmc3, "30 steps, reached at step 12", 77 s, reached
 
-``make formal-completion`` runs the three completion parts. The
-specification's completion bound combines them with the hop and scan counts,
-which are argued there and not proved. The earlier global bounded-response
-task of the array (BMC to 150 steps) did not decide within 30 minutes, and a
-per-tile bound on the quiet time (96 cycles) was still undecided after 7
-minutes of abc pdr, so neither is in the target. Every task fails on a
-timeout (600 s) or an unknown result. The whole target took 2 minutes 41
-seconds of wall time and 4 minutes 9 seconds of user CPU with ``make -j3
-formal`` on the shared project machine, and the wall times above come from
-that run.
+The completion tasks read the whole array with its command, completion and
+token trees and its links, at any legal distance and depth. ``cpl_lemmas``
+proves the lemmas that every state reached under the rules keeps, and the
+phase tasks assume them, so make runs ``cpl_grow`` and ``cpl_odd`` after
+``cpl_lemmas`` (and the ``_s1`` tasks after ``cpl_lemmas_s1``). The reach
+tasks start from reset with no lemma assumed and run two engines, abc bmc3
+and smtbmc yices, of which abc bmc3 reported first in every run. Their
+witnesses show that the LOAD and PEEL bound cannot be one cycle shorter,
+that GROW can still hold work in cycle 8 of rest, and that a step of two
+cycles is needed.
+
+The specification (Completion bound) gives the figures that follow from
+these tasks on the 3 x 3 x 4 array, with and without one slice per link.
+The bound after LOAD and PEEL is proved outright. For GROW and ODD the tile
+measures are proved, and the last step, a sum over the nine tile measures,
+was done by hand, because the solvers did not get through additions over
+the tiles. The bound after MERGE is argued, not proved. We tried measures of
+the same kind for MERGE, but a vertex that receives a larger root over a
+fully grown edge turns busy to answer it while no root falls, so the answer
+has to be charged to a later root decrease, and every such measure we found
+gave a bound no tighter than the argued one. Before the measures, a global
+bounded-response task on the array (BMC to 150 steps) did not decide within
+30 minutes, and a per-tile bound on the quiet time (96 cycles) was still
+undecided after 7 minutes of abc pdr. The MERGE bound therefore rests on the
+hop and scan counts of the specification, which are argued, and on
+``tile_ack`` and ``tile_progress``, which are proved at s = 0. No completion
+proof covers links with more than one slice or another array size.
+
+Every task fails on a timeout (600 s) or an unknown result. ``make
+BUILD=$PWD/build/formal_h JOBS=2 formal-completion`` ran the twelve tasks of
+the completion target one after another on the RTL of commit 1ad67c3, so at
+most two solver processes ran at once, on the shared project machine at a
+load average between 3 and 9. Every task gave its expected result, and the
+whole target took 12 minutes 1 second of wall time. The wall times of the
+table come from that run, except those of handshake, root, reach_message,
+reach_root, reach_completion and reach_stall, which come from an earlier
+``make -j3 formal`` run that took 2 minutes 41 seconds for the nine tasks
+``make formal`` then had. A ``BUILD`` given on the command line must be an
+absolute path, because the prover runs from ``formal/``.
 
 Each proved property also stands as a concurrent assertion in the bound
 checkers: the handshake in the link checker and the array checker, root
 monotonicity in the tile checker and, through the access bus, in the array
-checker, and the completion tree, the acknowledge and scan bounds and the
-whole completion bound in the array checker. ``make formal-sim`` runs them in
-the simulator on the same array under random stimulus: random decodes with
-random configurations, dense and sparse erasures, held tokens, reads mixed
-into every phase, rests of up to the whole completion bound, and a random
-initial layer store, over three seeds with link slices 0 and 3. It fails on
-any failed assertion or a phase watchdog. The last run passed all six
-(54 seconds). The scan, acknowledge, read-root and completion-bound
+checker, the completion tree and the acknowledge and scan bounds in the
+array checker, and the completion lemmas, tile measures and phase bounds in
+the completion checker (``rtl/formal/kuf_completion_checker.sv``), which
+also asserts the GROW and ODD bounds that the sum gives. The array checker
+asserts the general completion bound of the specification after every
+phase. It also asserts that after LOAD or PEEL the root is low from cycle
+``LEVELS + 2 + 1 + CPL_DEPTH`` of rest (the command tree, the two-stage tile
+pipeline with its write-back cycle, and the completion tree), for every
+array size. After LOAD and PEEL no tile scans, sends or holds a token, so
+only the tree depths change with the size. That gives 7 cycles on the
+3 x 3 x 4 array, where it is proved, and on the 6 x 2 array of distance 5,
+5 on the 4 x 1 array of distance 3, 9 on the 10 x 4 array of ``test-array``
+and 11 at full size. The other sizes rest on this argument and on
+simulation. ``test-array``, ``test-array-slices3``, ``test-array-d3`` and
+``test-array-d5`` passed with the assertion in place, and the top-level
+tests at full size were not rerun.
+
+``make formal-sim`` runs these assertions in the simulator on the same array
+under random stimulus: random decodes with random configurations, dense and
+sparse erasures, held tokens, reads mixed into every phase, rests of up to
+the whole completion bound, and a random initial layer store, over three
+seeds with link slices 0, 1 and 3. It fails on any failed assertion or a
+phase watchdog. The last run passed all nine in 90 seconds, and the longest
+activity after the last input was 73 cycles without slices, 67 with one and
+100 with three. The scan, acknowledge, read-root and completion-bound
 assertions were each seen to fire on a copy of the checker with the bound
 tightened or the comparison reversed, and the PEEL rule on a copy of the
 testbench that skips every second PEEL. On the current tile the scan and
 acknowledge assertions fired again on such copies (bounds of 5 and 2
 cycles, seed 1), and ``tile_ack`` failed at step 9 on a copy of the tile
-harness that asserts a bound of 2 cycles.
+harness that asserts a bound of 2 cycles. The LOAD and PEEL assertion fired
+on a copy of the array checker whose bound is one cycle shorter, a
+deliberate test bug. In the simulator on the 3 x 3 x 4 array (slices 0,
+seed 1) the copy failed 112 times, first at simulation time 205. In the
+``test-array`` build (10 x 4 x 12, seed 1) it stopped the run on its first
+case at simulation time 45, with the root still active in cycle 8 of rest.
 
 Corner cases of the requirements
 --------------------------------
