@@ -274,25 +274,28 @@ sum) through the token tree, the four-phase order at every tile port
 (boundary cells included), that every link endpoint with ``req`` or ``ack``
 high belongs to an active sender, the data held stable from request to
 acknowledge at every port, the per-tile acknowledge and scan bounds, the
-completion bound of the specification and the rule that PEEL comes between a
-decode and the next LOAD. The data-stable checks read the port slices
-directly. An earlier form compared the past value of a copy net declared
-inside the endpoint loop, which stayed zero in the Verilator build and made
-the check fire one cycle after every request.
+completion bound of the specification, the shorter bound after LOAD and PEEL
+(the two trees and the tile pipeline, given in the test plan) and the rule
+that PEEL comes between a decode and the next LOAD. The data-stable checks
+read the port slices directly. An earlier form compared the past value of a
+copy net declared inside the endpoint loop, which stayed zero in the
+Verilator build and made the check fire one cycle after every request.
 
 The formal harnesses ``rtl/formal/kuf_array_formal.sv`` (the 3x3x4 array)
 and ``rtl/formal/kuf_tile_formal.sv`` (one tile at a free position of a 3 x 3
 array, its pins driven by the array's own decoder) run under SymbiYosys
-(``make formal``, scripts ``formal/kuf_array.sby`` and
-``formal/kuf_tile.sby``). Their inputs are free within the rules the window
-manager keeps (``rtl/formal/kuf_formal_rules.sv``): one legal configuration
-held from reset, LOAD first and then every layer in order, commands only
-after the completion rule has seen the array quiet, PEEL before the next
-LOAD, and never a load and an access in one cycle. The layer stores are
-clock gated, so the proofs run with multiple clocks and a helper forces the
-clock to toggle at every solver step (two steps per cycle). Each property is
-one immediate assertion there, and its concurrent twin runs in simulation
-(``make formal-sim``).
+(``make formal``, scripts ``formal/kuf_array.sby``, ``formal/kuf_tile.sby``
+and ``formal/kuf_completion.sby``). Their inputs are free within the rules
+the window manager keeps (``rtl/formal/kuf_formal_rules.sv``): one legal
+configuration held from reset, LOAD first and then every layer in order,
+commands only after the completion rule has seen the array quiet, PEEL
+before the next LOAD, and never a load and an access in one cycle. The
+layer stores are clock gated, so the proofs run with multiple clocks and a
+helper forces the clock to toggle at every solver step (two steps per
+cycle). The completion tasks instead read a model in which
+``formal/ungate.tcl`` turns every clock gate into a flip-flop enable, at one
+step per cycle. Each property is one immediate assertion there, and its
+concurrent twin runs in simulation (``make formal-sim``).
 
 .. csv-table::
    :header: Task, Property, Method, Concurrent twin
@@ -302,16 +305,21 @@ one immediate assertion there, and its concurrent twin runs in simulation
    formal-completion_tree, "the completion root reports every active tile and busy tree node within the tree depth", k-induction (12 steps), array checker
    formal-tile_ack, "while its inputs rest, a tile acknowledges a request within 8 cycles", PDR (unbounded), "array checker (``a_ack_in_time``)"
    formal-tile_progress, "while nothing arrives, an active tile takes its next scan within 14 cycles", PDR (unbounded), "array checker (``a_scan_in_time``)"
+   "formal-cpl_lemmas, formal-cpl_lemmas_s1", "the completion lemmas, and the root low from cycle 7 of rest after LOAD and PEEL, links with no slice or one", k-induction (12 steps), "completion checker, and the array checker for every size (``a_load_peel_completion``)"
+   "formal-cpl_grow, formal-cpl_odd and their _s1 tasks", "at rest in GROW and ODD no tile measure rises or exceeds its maximum, and one falls at least every second cycle until the array is still", k-induction (6 and 8 steps), completion checker
 
-Together with the hop and scan counts of the specification's completion
-bound these give bounded completion. The counts themselves are an argument
-in the specification, not a machine-checked proof, and the whole bound is
-checked in simulation only (``a_bounded_completion``). Run times and results
-are in the test plan.
+On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. The GROW and
+ODD bounds of the specification follow from the proved tile measures by a
+sum over the nine tiles that was done by hand. The MERGE bound is argued
+from the hop and scan counts of the specification together with
+``tile_ack`` and ``tile_progress``, and is checked in simulation only
+(``a_bounded_completion``). Run times and results are in the test plan.
 
 The ``reach_*`` tasks must fail: they show that under the same assumptions a
 message is acknowledged, a root decreases, activity lasts eight cycles past
-the last input and a tile waits for a scan, so the proofs above are not
+the last input, a tile waits for a scan, the root is still active in cycle 6
+of rest after LOAD or PEEL, GROW is not yet still in cycle 8 of rest and an
+ODD cycle passes with no tile measure falling, so the proofs above are not
 vacuous.
 
 Tile
