@@ -138,6 +138,16 @@ HARNESS_D5_SPACING := +round_spacing=575
 test-top-d5-dist: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,dist_03 dist_05 overflow,$(HARNESS_D5_SPACING))
 
+# Generated epoch cases (dv/tests/gen_epoch_random.py): in-place writes,
+# replaced and cancelled sets, EPOCH_FULL bursts and format switches on one or
+# two streams, at distances 3 and 5
+EPOCH_RANDOM_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/epoch_random_*.txt))))
+HARNESS_TESTS += test-top-d5-epoch-random
+.PHONY: test-top-d5-epoch-random
+
+test-top-d5-epoch-random: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(EPOCH_RANDOM_CASES),$(HARNESS_D5_SPACING))
+
 test-top-d5-limit: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,build_limit,$(HARNESS_D5_SPACING))
 
@@ -198,11 +208,9 @@ TEST_TARGETS += test-top-writeback-full-rate
 
 # Configuration epochs at the ports: in-place writes until EPOCH_FULL, writes
 # meeting a first beat and the inside of a packet, a W change behind a held
-# output, and the interface's example of a mode change while a stream drains.
-# The last fails on the block as a known issue (see the test plan) and stays
-# outside CI until it passes.
-EPOCH_TESTS := test-top-epoch-full test-top-epoch-timing test-top-epoch-held
-.PHONY: $(EPOCH_TESTS) test-top-epoch-drain
+# output, and the interface's example of a mode change while a stream drains
+EPOCH_TESTS := test-top-epoch-full test-top-epoch-timing test-top-epoch-held test-top-epoch-drain
+.PHONY: $(EPOCH_TESTS)
 $(eval $(call harness_full_test,test-top-epoch-full,epoch_full))
 $(eval $(call harness_full_test,test-top-epoch-timing,epoch_timing))
 $(eval $(call harness_full_test,test-top-epoch-held,epoch_held))
