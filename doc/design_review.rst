@@ -32,5 +32,5 @@ kept by their units, and their results are not recorded in this table.
    14, "A fixed stagger makes streams that start at different times collide. At d = 9 and W = 18 streams started 2, 4 and 6 rounds after stream 0 all fall due at round 18 and then every 9 rounds.", target missed, "k is chosen at run start from a round count shared by all streams and shown in the STAGGER register.", "test-top-review-stagger (starts 0, 1, 5 and 6 rounds apart, every STAGGER value checked against the shared round count, passes). The partial make target-latency-d9x4 run above covers unequal starts (0, 613, 1,789 and 2,511 cycles) with STAGGER checked."
    15, "Frame and observable are undefined at the start of a new run: the observable keeps the previous run's value, so a run without errors reports flip 0 and running value 1.", wrong result, "Both frames and both observables of a stream restart from zero at the first commit of each run, and keep the previous values until then.", "test-top-review-frames (observables and frames before and after the second run's first commit, passes)."
    16, "The epoch table fills and hangs ingest. Four in-place changes one packet apart fill the four entries at d = 17, W = 34, and a packet that waits for entry 0 to free up holds ``s_axis_tready`` low, while entry 0 frees only when the window of rounds 0 to 33 commits, which needs rounds that can no longer arrive.", hang, "Ingest never waits for an epoch in the middle of a run. A set without a format change that needs an entry while all four are in use is refused with EPOCH_FULL and changes nothing, and a set equal to the newest epoch opens nothing.", "test-top-epoch-full (a new W after each of the first four packets, the fourth write refused, no input stall, CONFIG, ACTIVE and PENDING unchanged, records bit-exact before and after, passes); test-csr and test-ingest for the entry choice."
-   17, "Two rules for the first window of a change: one applied a change from the next window after the write, the other from the first window whose first round came after it, and in a running stream they disagree. A round's epoch was taken at framing in one place and at acceptance in another.", model mismatch, "One rule: a round carries the epoch current when its first beat is accepted, a write that takes effect in that same cycle applies from the next packet, and every window is decoded under the epoch of its first round.", "test-top-epoch-timing (a write taking effect in the cycle of a first beat, and writes between a first beat and its TLAST, W = 2 so every window shows its epoch, passes). test-top-soak-inplace and test-top-streams-modes-short pass. test-top-epoch-drain (the interface's example, outside CI) fails: a window that starts with a round of the W = 10 epoch is decoded with W = 18 (see the README's known issues)."
+   17, "Two rules for the first window of a change: one applied a change from the next window after the write, the other from the first window whose first round came after it, and in a running stream they disagree. A round's epoch was taken at framing in one place and at acceptance in another.", model mismatch, "One rule: a round carries the epoch current when its first beat is accepted, a write that takes effect in that same cycle applies from the next packet, and every window is decoded under the epoch of its first round.", "test-top-epoch-timing (a write taking effect in the cycle of a first beat, and writes between a first beat and its TLAST, W = 2 so every window shows its epoch, passes). test-top-soak-inplace and test-top-streams-modes-short pass. test-top-epoch-drain (the interface's example, a basis change and a W change on one stream while the other drains) passes, and test-top-d5-epoch-random runs twelve generated cases of in-place writes, replaced sets and EPOCH_FULL bursts."
    18, "The write-back meets the next load. With the output held, a queued window of the same stream and basis can load right after a commit, before the toggled events of the first buffer layer are written back, and shrinking W in the middle of a run reaches the same state.", wrong result, "Already held off: LOAD of a stream and basis waits until the previous window of that stream and basis has written back (case 12), whatever W the windows have.", "test-top-epoch-held (output held while 24 rounds of W = 10 and 20 of W = 2 arrive, measurement errors on the commit line, write-back and residual cover points required, passes)."
