@@ -396,8 +396,7 @@ whole target took 12 minutes 1 second of wall time. The wall times of the
 table come from that run, except those of handshake, root, reach_message,
 reach_root, reach_completion and reach_stall, which come from an earlier
 ``make -j3 formal`` run that took 2 minutes 41 seconds for the nine tasks
-``make formal`` then had. A ``BUILD`` given on the command line must be an
-absolute path, because the prover runs from ``formal/``.
+``make formal`` then had.
 
 Each proved property also stands as a concurrent assertion in the bound
 checkers: the handshake in the link checker and the array checker, root

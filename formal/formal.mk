@@ -4,7 +4,7 @@
 # phase tasks assume the lemmas that cpl_lemmas (or cpl_lemmas_s1 with one
 # retiming slice) proves, so they depend on it.
 
-FORMAL_BUILD := $(BUILD)/formal
+FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_ARRAY_TASKS := handshake root completion_tree reach_message reach_root reach_completion
 FORMAL_TILE_TASKS := tile_ack tile_progress reach_stall
 FORMAL_COMPLETION_TASKS := cpl_lemmas cpl_grow cpl_odd cpl_lemmas_s1 cpl_grow_s1 cpl_odd_s1 \
