@@ -212,7 +212,7 @@ the command tree, which is reset.
    column_code, column, ``c <= d - 1``, 0
    column_west, column, ``c >= 2`` (the west far end lies inside the code), 0
    column_east, column, ``c <= d - 2`` (the east far end lies inside the code), 0
-   acc_row, row, ``acc_tile`` lies in ``[r * SLOTS, (r + 1) * SLOTS)``, none
+   acc_row, row, "``acc_tile`` lies in ``[r * SLOTS, (r + 1) * SLOTS)``", none
    acc_slot, slot, ``acc_tile - r * SLOTS`` equals the slot, none
 
 The access selects travel ``CMD_DEPTH`` registers like the access fields of
@@ -436,9 +436,9 @@ link ports, both pushes and the token are idle.
    :header: Phase, Scan list, A processed vertex
    :widths: 10, 25, 65
 
-   MERGE, busy, adopts root 0 over a fully grown boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT on its neighbour ports and time edges with its own half set, clears busy
-   ODD, busy (loaded from parity by the command), sends ODD on the same edges if its parity is set, clears busy
-   GROW, parity and not busy, grows every existing edge by one half, clears parity unless it is a root, sets busy
+   MERGE, busy, "adopts root 0 over a fully grown boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT on its neighbour ports and time edges with its own half set, clears busy"
+   ODD, busy (loaded from parity by the command), "sends ODD on the same edges if its parity is set, clears busy"
+   GROW, parity and not busy, "grows every existing edge by one half, clears parity unless it is a root, sets busy"
 
 A GROW receiver sets its own half of the edge and sets busy only if its
 parity is clear. An odd vertex that has not grown yet thus stays on the GROW
