@@ -293,6 +293,12 @@ void Harness::check_watchdog(const char* what) {
                 << " records";
       }
     }
+    // Rounds dropped for overflow are the usual cause of missing records, so
+    // the counter goes into the message, read once the write port is free
+    if (!lite_.active) {
+      const uint32_t drops = read_unchecked(KUF_REG_DROP_OVF, true);
+      if (drops) pending << ", DROP_OVF reads " << drops << " (rounds dropped for overflow)";
+    }
     throw Failure(std::string("watchdog: no progress for ") + std::to_string(watchdog_) +
                   " cycles while " + what + " at cycle " + std::to_string(cycle_) +
                   pending.str());
@@ -740,6 +746,12 @@ void Harness::idle(int cycles) {
 }
 
 uint32_t Harness::read(uint32_t address, bool immediate) {
+  const uint32_t value = read_unchecked(address, immediate);
+  expect_register(address, value);
+  return value;
+}
+
+uint32_t Harness::read_unchecked(uint32_t address, bool immediate) {
   finish_background();
   lite_ = LiteOp();
   lite_.active = true;
@@ -753,7 +765,6 @@ uint32_t Harness::read(uint32_t address, bool immediate) {
   }
   lite_.active = false;
   note_progress();
-  expect_register(address, lite_.result);
   return lite_.result;
 }
 

@@ -200,6 +200,7 @@ class Harness {
   // AXI4-Lite master. Reads of STATUS, CONFIG and ACTIVE are compared with
   // the model as it stood when the read address was accepted.
   uint32_t read(uint32_t address, bool immediate = false);
+  uint32_t read_unchecked(uint32_t address, bool immediate = false);
   void write(uint32_t address, uint32_t data);
   // A write that runs beside the input while the case goes on
   void write_background(uint32_t address, uint32_t data, WriteAlign align);
