@@ -22,6 +22,7 @@
 #define KUF_REG_STAGGER         0x040u
 #define KUF_REG_FRAME_SEL       0x044u
 #define KUF_REG_FRAME_DATA      0x048u
+#define KUF_REG_WEIGHTS         0x04cu
 
 #define KUF_ID_VALUE            0x4b554631u
 #define KUF_VERSION_VALUE       0x00010000u
@@ -78,6 +79,18 @@
 #define KUF_STAGGER_W           6
 #define KUF_STAGGER_K(value, stream) \
     (((value) >> (KUF_STAGGER_W * (stream))) & 0x3fu)
+
+/* WEIGHTS: a 4-bit field per basis and edge class, weights 1 to 7 */
+#define KUF_CLASS_NWSE          0u
+#define KUF_CLASS_NESW          1u
+#define KUF_CLASS_TIME          2u
+#define KUF_CLASS_BOUNDARY      3u
+#define KUF_WEIGHTS_RESET       0x22222222u
+#define KUF_WEIGHTS_SHIFT(basis, edge_class) (4u * (4u * (basis) + (edge_class)))
+#define KUF_WEIGHTS_FIELD(value, basis, edge_class) \
+    (((value) >> KUF_WEIGHTS_SHIFT(basis, edge_class)) & 0xfu)
+#define KUF_WEIGHTS_SET(weight, basis, edge_class) \
+    (((unsigned)(weight) & 0xfu) << KUF_WEIGHTS_SHIFT(basis, edge_class))
 
 /* FRAME_SEL */
 #define KUF_FSEL_WORD_SHIFT     0

@@ -47,27 +47,41 @@
 `define KUF_WORD_W          24
 `define KUF_W_ROOT_LSB      0
 `define KUF_W_ROOT_MSB      12
-`define KUF_W_HALF_LSB      13
-`define KUF_W_HALF_MSB      18
-`define KUF_W_DEFECT        19
-`define KUF_W_PARITY        20
-`define KUF_W_ERASURE       21
-`define KUF_W_BUSY          22
-`define KUF_W_BHALF         23
+`define KUF_W_GROWTH_LSB    13
+`define KUF_W_GROWTH_MSB    15
+`define KUF_W_FULL_LSB      16
+`define KUF_W_FULL_MSB      20
+`define KUF_W_DEFECT        21
+`define KUF_W_PARITY        22
+`define KUF_W_BUSY          23
+`define KUF_FULL_W          5
+`define KUF_GROWTH_W        3
+`define KUF_GROWTH_MAX      3'd7
 
 // Link message
-`define KUF_MSG_W           22
+`define KUF_MSG_W           23
 `define KUF_M_LAYER_LSB     0
 `define KUF_M_LAYER_MSB     5
-`define KUF_M_KIND_LSB      6
-`define KUF_M_KIND_MSB      7
-`define KUF_M_ROOT_LSB      8
-`define KUF_M_ROOT_MSB      20
-`define KUF_M_HALF          21
-`define KUF_KIND_W          2
-`define KUF_KIND_ROOT       2'd0
-`define KUF_KIND_GROW       2'd1
-`define KUF_KIND_ODD        2'd2
+`define KUF_M_KIND          6
+`define KUF_M_ROOT_LSB      7
+`define KUF_M_ROOT_MSB      19
+`define KUF_M_GROWTH_LSB    20
+`define KUF_M_GROWTH_MSB    22
+`define KUF_KIND_ROOT       1'b0
+`define KUF_KIND_ODD        1'b1
+
+// Edge classes and weights (class order of the WEIGHTS register and of the
+// tile's weight input, where slot 0 serves ports NW and SE and slot 1 ports
+// NE and SW on the array)
+`define KUF_CLASS_NWSE      0
+`define KUF_CLASS_NESW      1
+`define KUF_CLASS_TIME      2
+`define KUF_CLASS_BOUNDARY  3
+`define KUF_CLASSES         4
+`define KUF_WEIGHT_W        3
+`define KUF_CLASS_WEIGHTS_W 12
+`define KUF_ALL_WEIGHTS_W   24
+`define KUF_WEIGHT_UNIT     3'd2
 
 // Phase commands
 `define KUF_CMD_W           3
@@ -152,6 +166,7 @@
 `define KUF_REG_STAGGER     12'h040
 `define KUF_REG_FRAME_SEL   12'h044
 `define KUF_REG_FRAME_DATA  12'h048
+`define KUF_REG_WEIGHTS     12'h04c
 
 `define KUF_ID_VALUE        32'h4b554631
 `define KUF_VERSION_VALUE   32'h00010000
@@ -180,6 +195,10 @@
 `define KUF_CFG_STREAMS_LSB 24
 `define KUF_CFG_STREAMS_MSB 25
 `define KUF_CFG_LOGICAL     28
+
+// WEIGHTS fields: 4-bit field 4 * basis + class, 3-bit weight in its low bits
+`define KUF_WEIGHTS_FIELD_W 4
+`define KUF_WEIGHTS_RESET   32'h22222222
 
 // FRAME_SEL fields
 `define KUF_FSEL_WORD_LSB   0
