@@ -11,6 +11,7 @@
 #include <cstring>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #ifndef TB_ROWS
@@ -36,10 +37,14 @@ constexpr int kLinks = 4;
 constexpr int kPortUp = 4;
 constexpr int kPortDown = 5;
 constexpr int kWatchdog = 20000;
+constexpr int kMaxSteps = 60;
 
 enum Role { kOff = 0, kNeighbour = 1, kBoundary = 2 };
 enum Cmd { kNop = 0, kLoad = 1, kMerge = 2, kOdd = 3, kGrow = 4, kPeel = 5 };
 enum AccOp { kRead = 0, kMark = 1, kReadMark = 2, kToggle = 3 };
+enum WeightClass { kClassNwse = 0, kClassNesw = 1, kClassTime = 2, kClassBoundary = 3 };
+constexpr int kBusyBit = 23;
+constexpr int kParityBit = 22;
 
 int failures = 0;
 #define CHECK(cond, ...)                      \
@@ -111,15 +116,19 @@ struct Geometry {
 
 struct Vertex {
   int root = 0;
-  int half = 0;
-  bool defect = false, parity = false, erasure = false, busy = false, bhalf = false;
+  int growth = 0;
+  int full = 0;
+  bool defect = false, parity = false, busy = false;
 };
 
-// Synchronous decode rules of the specification
+// Synchronous decode rules of the specification: an edge is full once it is
+// erased or the growth of its ends reaches its class weight, a boundary edge
+// once the growth of its one end does
 struct Model {
   Geometry geo;
   int layers = 1, commit = 0;
   bool final_window = true, time_edges = false;
+  int weight[4] = {2, 2, 2, 2};
   std::vector<Vertex> v;
 
   static int id(int l, int t) { return 1 + kTiles * l + t; }
@@ -129,6 +138,12 @@ struct Model {
     if (!time_edges || !geo.in_code[t]) return kOff;
     if (p == kPortUp) return (l == layers - 1) ? (final_window ? kOff : kBoundary) : kNeighbour;
     return l == 0 ? kOff : kNeighbour;
+  }
+  // Weight slot of a port in the tile frame
+  int weight_of(int l, int t, int p) const {
+    if (p >= kLinks) return weight[kClassTime];
+    if (role(l, t, p) == kBoundary) return weight[kClassBoundary];
+    return (p == 0 || p == 3) ? weight[kClassNwse] : weight[kClassNesw];
   }
   // Far end of a neighbour edge: vertex index and its port
   bool far_end(int l, int t, int p, int& far_index, int& far_port) const {
@@ -145,32 +160,41 @@ struct Model {
       for (int t = 0; t < kTiles; ++t) {
         Vertex& x = v[index(l, t)];
         int er = 0;
-        bool bh = false;
         for (int p = 0; p < kLinks; ++p)
-          if ((erasures[index(l, t)] >> p & 1) && geo.role[t][p] != kOff) {
-            er |= 1 << p;
-            if (geo.role[t][p] == kBoundary) bh = true;
-          }
+          if ((erasures[index(l, t)] >> p & 1) && geo.role[t][p] != kOff) er |= 1 << p;
         x.root = id(l, t);
-        x.half = er;
+        x.full = er;
         x.defect = x.parity = defects[index(l, t)];
-        x.erasure = x.busy = er != 0;
-        x.bhalf = bh;
+        x.busy = er != 0;
       }
   }
 
+  // Stored bit of an edge; the down edge is the up bit of the layer below
   bool full(int l, int t, int p) const {
-    const Vertex& x = v[index(l, t)];
-    if (!(x.half >> p & 1)) return false;
-    int r = role(l, t, p);
-    if (r == kBoundary) return x.bhalf;
-    int fi, fp;
-    if (!far_end(l, t, p, fi, fp)) return false;
-    return v[fi].half >> fp & 1;
+    if (role(l, t, p) == kOff) return false;
+    if (p == kPortDown) return v[index(l - 1, t)].full >> kPortUp & 1;
+    return v[index(l, t)].full >> p & 1;
+  }
+  bool any_boundary_full(int l, int t) const {
+    for (int p = 0; p < 5; ++p)
+      if (role(l, t, p) == kBoundary && full(l, t, p)) return true;
+    return false;
   }
 
-  // Components over fully grown edges: root = min ID or 0, parity = XOR of defects on the root
+  // Neighbour edges fill by the rule, then components over full edges take
+  // root = min ID or 0, parity = XOR of defects on the root
   void merge() {
+    for (int l = 0; l < layers; ++l)
+      for (int t = 0; t < kTiles; ++t)
+        for (int p = 0; p < 5; ++p) {
+          int fi, fp;
+          if (!far_end(l, t, p, fi, fp)) continue;
+          int u = index(l, t);
+          if (v[u].growth + v[fi].growth >= weight_of(l, t, p)) {
+            v[u].full |= 1 << p;
+            if (p < kLinks) v[fi].full |= 1 << fp;
+          }
+        }
     int n = layers * kTiles;
     std::vector<int> comp(n, -1);
     for (int s = 0; s < n; ++s) {
@@ -213,38 +237,24 @@ struct Model {
     for (Vertex& x : v) { x.parity = x.root != 0 && odd_root[x.root]; x.busy = false; }
   }
 
-  // h_v' = h_v | odd_u & h_u | odd_v, boundary edges as written in the Decode section
+  // Every odd vertex grows by one (saturating at 7) and fills the boundary
+  // edges its new growth reaches
   void grow() {
-    std::vector<Vertex> next = v;
     for (int l = 0; l < layers; ++l)
       for (int t = 0; t < kTiles; ++t) {
-        int u = index(l, t);
-        bool odd_u = v[u].parity;
-        bool any_boundary_grown = false;
-        for (int p = 0; p < 6; ++p) {
-          int r = role(l, t, p);
-          if (r == kOff) continue;
-          bool h = v[u].half >> p & 1;
-          bool grown = h || odd_u;
-          if (r == kNeighbour) {
-            int fi, fp;
-            far_end(l, t, p, fi, fp);
-            grown = grown || (v[fi].parity && (v[fi].half >> fp & 1));
-          } else if (odd_u && h) {
-            any_boundary_grown = true;
-          }
-          if (grown) next[u].half |= 1 << p;
-        }
-        if (any_boundary_grown) next[u].bhalf = true;
-        next[u].parity = v[u].parity && v[u].root == id(l, t);
+        Vertex& x = v[index(l, t)];
+        if (!x.parity) continue;
+        x.growth = std::min(x.growth + 1, 7);
+        for (int p = 0; p < 5; ++p)
+          if (role(l, t, p) == kBoundary && x.growth >= weight_of(l, t, p)) x.full |= 1 << p;
+        x.parity = x.root == id(l, t);
       }
-    v = next;
   }
 
   int word(int u) const {
     const Vertex& x = v[u];
-    return x.root | x.half << 13 | x.defect << 19 | x.parity << 20 | x.erasure << 21 |
-           x.busy << 22 | x.bhalf << 23;
+    return x.root | x.growth << 13 | x.full << 16 | x.defect << 21 | x.parity << 22 |
+           x.busy << 23;
   }
 };
 
@@ -297,7 +307,16 @@ class Bench {
     ++cycle;
   }
 
-  void configure(int d, int layers, int commit, bool final_window, bool time_edges) {
+  void configure(int d, int layers, int commit, bool final_window, bool time_edges,
+                 const int* weights = nullptr) {
+    static const int unit[4] = {2, 2, 2, 2};
+    if (!weights) weights = unit;
+    int packed = 0;
+    for (int c = 0; c < 4; ++c) {
+      model.weight[c] = weights[c];
+      packed |= weights[c] << (3 * c);
+    }
+    top->cfg_weights = packed;
     model.geo.build(d);
     model.layers = layers;
     model.commit = commit;
@@ -405,7 +424,7 @@ class Bench {
 
   struct Response {
     bool valid;
-    int word, far_half, far_visited, role_edge, role_boundary;
+    int word, down_full, far_visited, role_edge, role_boundary;
   };
 
   Response access(int op, int l, int t) {
@@ -419,7 +438,7 @@ class Bench {
     Response r;
     r.valid = top->resp_valid;
     r.word = top->resp_word;
-    r.far_half = top->resp_far_half;
+    r.down_full = top->resp_down_full;
     r.far_visited = top->resp_far_visited;
     r.role_edge = top->resp_role_edge;
     r.role_boundary = top->resp_role_boundary;
@@ -429,30 +448,25 @@ class Bench {
   void expect_response(const Response& r, int l, int t, bool check_busy, const char* where) {
     int u = model.index(l, t);
     int expect = model.word(u);
-    int mask = check_busy ? 0xffffff : 0xffffff & ~(1 << 22);
+    int mask = check_busy ? 0xffffff : 0xffffff & ~(1 << kBusyBit);
     CHECK(r.valid, "%s: no response for layer %d tile %d", where, l, t);
     CHECK((r.word & mask) == (expect & mask),
           "%s: layer %d tile %d word %06x expected %06x", where, l, t, r.word, expect);
-    int edge = 0, boundary = 0, far_half = 0, far_visited = 0;
+    int edge = 0, boundary = 0, far_visited = 0;
     for (int p = 0; p < 6; ++p) {
       int role = model.role(l, t, p);
       if (role != kOff) edge |= 1 << p;
-      if (role == kBoundary) {
-        boundary |= 1 << p;
-        if (model.v[u].bhalf) far_half |= 1 << p;
-      }
+      if (role == kBoundary) boundary |= 1 << p;
       int fi, fp;
-      if (model.far_end(l, t, p, fi, fp)) {
-        if (model.v[fi].half >> fp & 1) far_half |= 1 << p;
-        if (model.v[fi].busy) far_visited |= 1 << p;
-      }
+      if (model.far_end(l, t, p, fi, fp) && model.v[fi].busy) far_visited |= 1 << p;
     }
     CHECK(r.role_edge == edge, "%s: layer %d tile %d role_edge %02x expected %02x", where, l, t,
           r.role_edge, edge);
     CHECK(r.role_boundary == boundary, "%s: layer %d tile %d role_boundary %02x expected %02x",
           where, l, t, r.role_boundary, boundary);
-    CHECK(r.far_half == far_half, "%s: layer %d tile %d far_half %02x expected %02x", where, l, t,
-          r.far_half, far_half);
+    int down_full = l > 0 && (model.v[model.index(l - 1, t)].full >> kPortUp & 1);
+    CHECK(r.down_full == down_full, "%s: layer %d tile %d down_full %d expected %d", where, l, t,
+          r.down_full, down_full);
     if (check_busy)
       CHECK(r.far_visited == far_visited, "%s: layer %d tile %d far_visited %02x expected %02x",
             where, l, t, r.far_visited, far_visited);
@@ -482,7 +496,7 @@ class Bench {
       int limit = mode ? model.layers : model.commit;
       for (int l = limit - 1; l >= 0; --l) {
         const Vertex& x = model.v[model.index(l, t)];
-        if ((mode ? x.bhalf : x.defect) && !x.busy) expect = l;
+        if ((mode ? model.any_boundary_full(l, t) : x.defect) && !x.busy) expect = l;
       }
       bool valid = get_bits(top->min_valid, t, 1);
       int layer = static_cast<int>(get_bits(top->min_layer, t * 6, 6));
@@ -494,25 +508,35 @@ class Bench {
   }
 
   // Full growth against the model, then the peeling accesses
-  int decode(std::mt19937& rng, bool verbose, bool peel = true) {
+  void first_merge() {
     check_all(true, "load", 0);
-    int steps = 0;
     run_phase(kMerge);
     model.merge();
     check_all(true, "merge");
-    while (model.any_odd() && steps < 40) {
-      run_phase(kOdd);
-      model.odd();
-      check_all(true, "odd");
-      run_phase(kGrow);
-      model.grow();
-      check_all(false, "grow", 2);
+  }
+
+  // One growth step: ODD, GROW and MERGE, each checked against the model
+  void step() {
+    run_phase(kOdd);
+    model.odd();
+    check_all(true, "odd");
+    run_phase(kGrow);
+    model.grow();
+    check_all(false, "grow", 2);
+    run_phase(kMerge);
+    model.merge();
+    check_all(true, "merge");
+  }
+
+  int decode(std::mt19937& rng, bool verbose, bool peel = true) {
+    first_merge();
+    int steps = 0;
+    while (model.any_odd() && steps < kMaxSteps) {
+      step();
       ++steps;
-      run_phase(kMerge);
-      model.merge();
-      check_all(true, "merge");
       if (failures) break;
     }
+    CHECK(!model.any_odd(), "decode still odd after %d growth steps", steps);
     if (verbose) std::printf("  growth steps %d\n", steps);
     if (!peel) return steps;
 
@@ -540,6 +564,7 @@ class Bench {
 struct Scenario {
   int distance, layers, commit;
   bool final_window, time_edges;
+  int weights[4];
   std::vector<int> defects, erasures;
 };
 
@@ -575,22 +600,30 @@ Scenario random_scenario(std::mt19937& rng, Geometry& geo) {
       }
     }
   }
+  // Half the seeds keep every weight 2, the unweighted decoder
+  bool weighted = rng() & 1;
+  for (int c = 0; c < 4; ++c)
+    s.weights[c] = weighted ? std::uniform_int_distribution<int>(1, 7)(rng) : 2;
   return s;
 }
 
-void expect_word(Bench& bench, int l, int t, int root, int half, int defect, int parity, int bhalf,
-                 const char* name) {
+void expect_word(Bench& bench, int l, int t, int root, int growth, int full, int defect,
+                 int parity, const char* name) {
   Bench::Response r = bench.access(kRead, l, t);
-  int expect = root | half << 13 | defect << 19 | parity << 20 | bhalf << 23;
-  CHECK(r.valid && (r.word & ~(1 << 22) & ~(1 << 21)) == expect,
+  int expect = root | growth << 13 | full << 16 | defect << 21 | parity << 22;
+  CHECK(r.valid && (r.word & ~(1 << kBusyBit)) == expect,
         "%s: layer %d tile %d word %06x expected %06x", name, l, t, r.word, expect);
 }
 
-// Hand-worked cases on the distance-3 code (tiles 0, 2, 4, 6 of a two-slot grid)
+std::vector<int> blank(int layers) { return std::vector<int>(layers * kTiles, 0); }
+
+// Hand-worked cases on the distance-3 code (tiles 0, 2, 4, 6 of a two-slot
+// grid), every weight 2. Tile 2 has boundary ports NW and SW, NE to tile 0
+// and SE to tile 4; tile 4 has NW to tile 2, SW to tile 6 and boundary ports
+// NE and SE; tile 0 has SW to tile 2 and boundary port SE.
 void directed() {
   if (kSlots != 2 || kRows < 4) return;
   std::mt19937 rng(1);
-  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
 
   {
     // Two defects on tiles 2 and 4 meet after one step; root 3 takes the token from 5
@@ -601,13 +634,13 @@ void directed() {
     bench.load(defects, erasures);
     int steps = bench.decode(rng, false);
     CHECK(steps == 1, "pair: %d growth steps, expected 1", steps);
-    expect_word(bench, 0, 0, 1, 0x00, 0, 0, 0, "pair");
-    expect_word(bench, 0, 2, 3, 0x0f, 1, 0, 0, "pair");
-    expect_word(bench, 0, 4, 3, 0x0f, 1, 0, 0, "pair");
-    expect_word(bench, 0, 6, 7, 0x00, 0, 0, 0, "pair");
+    expect_word(bench, 0, 0, 1, 0, 0x00, 0, 0, "pair");
+    expect_word(bench, 0, 2, 3, 1, 0x08, 1, 0, "pair");
+    expect_word(bench, 0, 4, 3, 1, 0x01, 1, 0, "pair");
+    expect_word(bench, 0, 6, 7, 0, 0x00, 0, 0, "pair");
     Bench::Response r = bench.access(kRead, 0, 2);
-    CHECK(r.far_half == 0x08 && r.role_edge == 0x0f && r.role_boundary == 0x05,
-          "pair: tile 2 far_half %02x role_edge %02x role_boundary %02x", r.far_half,
+    CHECK(!r.down_full && r.role_edge == 0x0f && r.role_boundary == 0x05,
+          "pair: tile 2 down_full %d role_edge %02x role_boundary %02x", r.down_full,
           r.role_edge, r.role_boundary);
     std::printf("directed pair: %s\n", failures ? "FAIL" : "ok");
   }
@@ -621,13 +654,13 @@ void directed() {
     bench.load(defects, erasures);
     int steps = bench.decode(rng, false);
     CHECK(steps == 2, "lone: %d growth steps, expected 2", steps);
-    expect_word(bench, 0, 0, 0, 0x0c, 1, 0, 1, "lone");
-    expect_word(bench, 0, 2, 0, 0x02, 0, 0, 0, "lone");
-    expect_word(bench, 0, 4, 5, 0x00, 0, 0, 0, "lone");
+    expect_word(bench, 0, 0, 0, 2, 0x0c, 1, 0, "lone");
+    expect_word(bench, 0, 2, 0, 0, 0x02, 0, 0, "lone");
+    expect_word(bench, 0, 4, 5, 0, 0x00, 0, 0, "lone");
     std::printf("directed lone: %s\n", failures != before ? "FAIL" : "ok");
   }
   if (kLayers >= 2) {
-    // Time pair on tile 2, closed window
+    // Time pair on tile 2, closed window: the edge's bit is the lower layer's up bit
     int before = failures;
     Bench bench(103);
     bench.configure(3, 2, 1, true, true);
@@ -636,12 +669,13 @@ void directed() {
     bench.load(defects, erasures);
     int steps = bench.decode(rng, false);
     CHECK(steps == 1, "time pair: %d growth steps, expected 1", steps);
-    expect_word(bench, 0, 2, 3, 0x1f, 1, 0, 0, "time pair");
-    expect_word(bench, 1, 2, 3, 0x2f, 1, 0, 0, "time pair");
+    expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, "time pair");
+    expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, "time pair");
+    CHECK(bench.access(kRead, 1, 2).down_full, "time pair: layer 1 down_full low");
     std::printf("directed time pair: %s\n", failures != before ? "FAIL" : "ok");
   }
   if (kLayers >= 2) {
-    // Same pair in an open window: the top layer also grows its up half
+    // Same pair in an open window: one step is short of the open time boundary
     int before = failures;
     Bench bench(104);
     bench.configure(3, 2, 1, false, true);
@@ -650,14 +684,12 @@ void directed() {
     bench.load(defects, erasures);
     int steps = bench.decode(rng, false);
     CHECK(steps == 1, "open pair: %d growth steps, expected 1", steps);
-    expect_word(bench, 0, 2, 3, 0x1f, 1, 0, 0, "open pair");
-    expect_word(bench, 1, 2, 3, 0x3f, 1, 0, 0, "open pair");
+    expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, "open pair");
+    expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, "open pair");
     std::printf("directed open pair: %s\n", failures != before ? "FAIL" : "ok");
   }
   if (kLayers >= 2) {
-    // Counterexample of the message model for a GROW receiver that always
-    // turns busy: vertex (0, 2) grows first and pushes GROW over its full time
-    // edge to (1, 2), which is odd and must still grow itself.
+    // Odd cluster over a time edge next to a third defect
     int before = failures;
     Bench bench(105);
     bench.configure(3, 2, 2, true, true);
@@ -673,22 +705,23 @@ void directed() {
     // turns into a token for root 3. Without the one-cycle activity hold the
     // tile goes quiet for a cycle before that token appears (pipeline model),
     // when the toggle is written in a scan cycle, so both cycle parities run.
-   for (int delay = 0; delay < 2; ++delay) {
-    int before = failures;
-    Bench bench(107 + delay);
-    bench.configure(3, 1, 1, true, false);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[2] = defects[4] = 1;
-    bench.load(defects, erasures);
-    bench.decode(rng, false, false);
-    bench.run_phase(kMerge, 5, delay);
-    expect_word(bench, 0, 2, 3, 0x0f, 1, 1, 0, "stray toggle");
-    expect_word(bench, 0, 4, 3, 0x0f, 1, 0, 0, "stray toggle");
-    bool odd = false;
-    for (int t = 0; t < kTiles; ++t) odd = odd || get_bits(bench.top->cpl_odd, t, 1);
-    CHECK(odd, "stray toggle: cpl_odd low with an odd root");
-    std::printf("directed stray toggle, delay %d: %s\n", delay, failures != before ? "FAIL" : "ok");
-   }
+    for (int delay = 0; delay < 2; ++delay) {
+      int before = failures;
+      Bench bench(107 + delay);
+      bench.configure(3, 1, 1, true, false);
+      std::vector<int> defects = blank(1), erasures = blank(1);
+      defects[2] = defects[4] = 1;
+      bench.load(defects, erasures);
+      bench.decode(rng, false, false);
+      bench.run_phase(kMerge, 5, delay);
+      expect_word(bench, 0, 2, 3, 1, 0x08, 1, 1, "stray toggle");
+      expect_word(bench, 0, 4, 3, 1, 0x01, 1, 0, "stray toggle");
+      bool odd = false;
+      for (int t = 0; t < kTiles; ++t) odd = odd || get_bits(bench.top->cpl_odd, t, 1);
+      CHECK(odd, "stray toggle: cpl_odd low with an odd root");
+      std::printf("directed stray toggle, delay %d: %s\n", delay,
+                  failures != before ? "FAIL" : "ok");
+    }
   }
 }
 
@@ -701,7 +734,6 @@ void directed() {
 // the scan must then send nothing, so tile 4 keeps its parity clear.
 void directed_odd_toggle() {
   if (kSlots != 2 || kRows < 4) return;
-  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
   int before = failures;
   Bench bench(111);
   bench.configure(3, 1, 1, true, false);
@@ -711,15 +743,15 @@ void directed_odd_toggle() {
   erasures[4] = 1 << 0;
   bench.load(defects, erasures);
   bench.run_phase(kMerge);
-  expect_word(bench, 0, 2, 3, 0x08, 1, 1, 0, "odd toggle, merge");
-  expect_word(bench, 0, 4, 3, 0x01, 0, 0, 0, "odd toggle, merge");
+  expect_word(bench, 0, 2, 3, 0, 0x08, 1, 1, "odd toggle, merge");
+  expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "odd toggle, merge");
 
   bench.run_phase(kOdd, 3, 0);
-  expect_word(bench, 0, 2, 3, 0x08, 1, 0, 0, "odd toggle");
-  expect_word(bench, 0, 4, 3, 0x01, 0, 0, 0, "odd toggle");
+  expect_word(bench, 0, 2, 3, 0, 0x08, 1, 0, "odd toggle");
+  expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "odd toggle");
   for (int t = 0; t < kTiles; ++t) {
     Bench::Response r = bench.access(kRead, 0, t);
-    CHECK(r.valid && !(r.word >> 22 & 1) && !(r.word >> 20 & 1),
+    CHECK(r.valid && !(r.word >> kBusyBit & 1) && !(r.word >> kParityBit & 1),
           "odd toggle: tile %d word %06x still busy or odd", t, r.word);
   }
   std::printf("directed odd toggle: %s\n", failures != before ? "FAIL" : "ok");
@@ -731,10 +763,9 @@ void directed_odd_toggle() {
 // nothing. Tile 2 holds an odd root in each layer. The scan takes layer 0 in
 // the first cycle of GROW and layer 1 two cycles later, and the toggle of the
 // layer 1 root runs at every delay around that second pick. Whichever comes
-// first, that root's half bits are either all of its edges or none.
+// first, that root has either grown once or not at all, and is no longer odd.
 void directed_grow_toggle() {
   if (kSlots != 2 || kRows < 4 || kLayers < 2) return;
-  auto blank = [](int layers) { return std::vector<int>(layers * kTiles, 0); };
   for (int delay = 0; delay < 6; ++delay) {
     int before = failures;
     Bench bench(121 + delay);
@@ -743,16 +774,200 @@ void directed_grow_toggle() {
     defects[2] = defects[kTiles + 2] = 1;
     bench.load(defects, erasures);
     bench.run_phase(kMerge);
-    expect_word(bench, 1, 2, kTiles + 3, 0x00, 1, 1, 0, "grow toggle, merge");
+    expect_word(bench, 1, 2, kTiles + 3, 0, 0x00, 1, 1, "grow toggle, merge");
 
     bench.run_phase(kGrow, kTiles + 3, delay);
     Bench::Response r = bench.access(kRead, 1, 2);
-    int half = static_cast<int>(r.word >> 13 & 0x3f);
-    CHECK(r.valid && !(r.word >> 20 & 1), "grow toggle, delay %d: word %06x still odd", delay,
-          r.word);
-    CHECK(half == 0 || half == r.role_edge, "grow toggle, delay %d: half %02x, edges %02x",
-          delay, half, r.role_edge);
+    int growth = static_cast<int>(r.word >> 13 & 7);
+    int full = static_cast<int>(r.word >> 16 & 0x1f);
+    CHECK(r.valid && !(r.word >> kParityBit & 1), "grow toggle, delay %d: word %06x still odd",
+          delay, r.word);
+    CHECK(growth <= 1 && full == 0, "grow toggle, delay %d: growth %d full %02x", delay, growth,
+          full);
     std::printf("directed grow toggle, delay %d: %s\n", delay, failures != before ? "FAIL" : "ok");
+  }
+}
+
+// Weighted cases on the same distance-3 corner. Each decode is checked
+// against the model after every phase, and the hand-worked figures below
+// pin the step counts and the words the weights give.
+struct WeightCase {
+  const char* name;
+  int weights[4];
+  int layers;
+  bool final_window, time_edges;
+  std::vector<std::pair<int, int>> defects;  // layer, tile
+  int steps;
+};
+
+int run_weight_case(const WeightCase& c, int seed, Bench*& out) {
+  std::mt19937 rng(seed);
+  Bench* bench = new Bench(seed);
+  bench->configure(3, c.layers, c.layers, c.final_window, c.time_edges, c.weights);
+  std::vector<int> defects = blank(c.layers), erasures = blank(c.layers);
+  for (const auto& d : c.defects) defects[d.first * kTiles + d.second] = 1;
+  bench->load(defects, erasures);
+  int steps = bench->decode(rng, false);
+  CHECK(steps == c.steps, "%s: %d growth steps, expected %d", c.name, steps, c.steps);
+  out = bench;
+  return steps;
+}
+
+void directed_weights() {
+  if (kSlots != 2 || kRows < 6 || kLayers < 2) return;
+
+  // Each class at weights 1 and 7, the other classes at 7. A pair one edge
+  // apart grows from both ends, so it meets after ceil(w / 2) steps, and a
+  // lone vertex reaches the boundary after w steps.
+  for (int w : {1, 7}) {
+    int pair_steps = (w + 1) / 2;
+    {
+      int before = failures;
+      WeightCase c{"NWSE pair", {w, 7, 7, 7}, 1, true, false, {{0, 2}, {0, 4}}, pair_steps};
+      Bench* bench;
+      run_weight_case(c, 201 + w, bench);
+      expect_word(*bench, 0, 2, 3, pair_steps, 0x08, 1, 0, c.name);
+      expect_word(*bench, 0, 4, 3, pair_steps, 0x01, 1, 0, c.name);
+      delete bench;
+      std::printf("directed NWSE weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
+    }
+    {
+      int before = failures;
+      WeightCase c{"NESW pair", {7, w, 7, 7}, 1, true, false, {{0, 0}, {0, 2}}, pair_steps};
+      Bench* bench;
+      run_weight_case(c, 211 + w, bench);
+      expect_word(*bench, 0, 0, 1, pair_steps, 0x04, 1, 0, c.name);
+      expect_word(*bench, 0, 2, 1, pair_steps, 0x02, 1, 0, c.name);
+      delete bench;
+      std::printf("directed NESW weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
+    }
+    {
+      int before = failures;
+      WeightCase c{"time pair", {7, 7, w, 7}, 2, true, true, {{0, 2}, {1, 2}}, pair_steps};
+      Bench* bench;
+      run_weight_case(c, 221 + w, bench);
+      expect_word(*bench, 0, 2, 3, pair_steps, 0x10, 1, 0, c.name);
+      expect_word(*bench, 1, 2, 3, pair_steps, 0x00, 1, 0, c.name);
+      delete bench;
+      std::printf("directed time weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
+    }
+    {
+      // At weight 7 the neighbour edges of weight 7 fill in the same step
+      int before = failures;
+      WeightCase c{"boundary", {7, 7, 7, w}, 1, true, false, {{0, 2}}, w};
+      Bench* bench;
+      run_weight_case(c, 231 + w, bench);
+      expect_word(*bench, 0, 2, 0, w, w == 7 ? 0x0f : 0x05, 1, 0, c.name);
+      delete bench;
+      std::printf("directed boundary weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
+    }
+  }
+
+  {
+    // Boundary of weight 3 and open time boundary of weight 3 reach their
+    // weight after three steps, not before
+    int before = failures;
+    WeightCase c{"boundary 3", {7, 7, 7, 3}, 1, true, false, {{0, 2}}, 3};
+    Bench* bench;
+    run_weight_case(c, 241, bench);
+    expect_word(*bench, 0, 2, 0, 3, 0x05, 1, 0, c.name);
+    delete bench;
+    WeightCase o{"open boundary 3", {7, 7, 3, 7}, 2, false, true, {{1, 4}}, 3};
+    run_weight_case(o, 242, bench);
+    expect_word(*bench, 1, 4, 0, 3, 0x10, 1, 0, o.name);
+    expect_word(*bench, 0, 4, 0, 0, 0x10, 0, 0, o.name);
+    delete bench;
+    std::printf("directed boundary and open time boundary at 3: %s\n",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // Growth saturates at 7: a lone defect on the distance-5 interior tile 4
+    // with every weight 7 fills its four edges after seven steps and keeps
+    // growing with its cluster until a neighbour reaches the boundary
+    int before = failures;
+    static const int sevens[4] = {7, 7, 7, 7};
+    std::mt19937 rng(251);
+    Bench bench(251);
+    bench.configure(5, 1, 1, true, false, sevens);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[4] = 1;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps > 8, "saturation: %d growth steps, expected more than 8", steps);
+    expect_word(bench, 0, 4, 0, 7, 0x0f, 1, 0, "saturation");
+    std::printf("directed growth saturation: %s\n", failures != before ? "FAIL" : "ok");
+  }
+
+  // A newly full edge found by either end first. Only one end grows, with
+  // NWSE weight 1, so after one step the grown end's message finds the edge
+  // at the other end, which answers and lets the grown end set its bit.
+  for (int grown : {2, 4}) {
+    int before = failures;
+    static const int weights[4] = {1, 7, 7, 7};
+    Bench bench(261 + grown);
+    bench.configure(3, 1, 1, true, false, weights);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[grown] = 1;
+    bench.load(defects, erasures);
+    bench.first_merge();
+    bench.step();
+    expect_word(bench, 0, 2, 3, grown == 2 ? 1 : 0, 0x08, grown == 2, 1, "one end");
+    expect_word(bench, 0, 4, 3, grown == 4 ? 1 : 0, 0x01, grown == 4, 0, "one end");
+    std::printf("directed edge found first by tile %d: %s\n", grown == 2 ? 4 : 2,
+                failures != before ? "FAIL" : "ok");
+  }
+
+  // A time edge of weight 1 found newly full from above (the lower layer
+  // grew, so the upper layer finds it and its push sets the lower bit) and
+  // from below (the upper layer grew)
+  for (int grown_layer : {0, 1}) {
+    int before = failures;
+    static const int weights[4] = {7, 7, 1, 7};
+    Bench bench(271 + grown_layer);
+    bench.configure(3, 2, 2, true, true, weights);
+    std::vector<int> defects = blank(2), erasures = blank(2);
+    defects[grown_layer * kTiles + 2] = 1;
+    bench.load(defects, erasures);
+    bench.first_merge();
+    bench.step();
+    expect_word(bench, 0, 2, 3, grown_layer == 0, 0x10, grown_layer == 0, 1, "time edge");
+    expect_word(bench, 1, 2, 3, grown_layer == 1, 0x00, grown_layer == 1, 0, "time edge");
+    CHECK(bench.access(kRead, 1, 2).down_full, "time edge: layer 1 down_full low");
+    std::printf("directed time edge found from %s: %s\n", grown_layer == 0 ? "above" : "below",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // Erased edges fill at LOAD whatever the weights: an erased NWSE edge
+    // joins the pair on tiles 2 and 4, and an erased boundary edge takes a
+    // lone defect to the boundary, both without a growth step
+    int before = failures;
+    static const int sevens[4] = {7, 7, 7, 7};
+    std::mt19937 rng(281);
+    Bench bench(281);
+    bench.configure(3, 1, 1, true, false, sevens);
+    std::vector<int> defects = blank(1), erasures = blank(1);
+    defects[2] = defects[4] = 1;
+    erasures[2] = 1 << 3;
+    erasures[4] = 1 << 0;
+    bench.load(defects, erasures);
+    int steps = bench.decode(rng, false);
+    CHECK(steps == 0, "erased edge: %d growth steps, expected 0", steps);
+    expect_word(bench, 0, 2, 3, 0, 0x08, 1, 0, "erased edge");
+    expect_word(bench, 0, 4, 3, 0, 0x01, 1, 0, "erased edge");
+
+    Bench lone(282);
+    lone.configure(3, 1, 1, true, false, sevens);
+    defects = blank(1);
+    erasures = blank(1);
+    defects[2] = 1;
+    erasures[2] = 1 << 0;
+    lone.load(defects, erasures);
+    steps = lone.decode(rng, false);
+    CHECK(steps == 0, "erased boundary edge: %d growth steps, expected 0", steps);
+    expect_word(lone, 0, 2, 0, 0, 0x01, 1, 0, "erased boundary edge");
+    std::printf("directed erased edges under weight 7: %s\n", failures != before ? "FAIL" : "ok");
   }
 }
 
@@ -772,18 +987,21 @@ int main(int argc, char** argv) {
   if (!speed) directed();
   if (!speed) directed_odd_toggle();
   if (!speed) directed_grow_toggle();
+  if (!speed) directed_weights();
 
   uint64_t cycles = 0;
   for (int seed = first_seed; seed < first_seed + seeds && failures == 0; ++seed) {
     std::mt19937 rng(seed);
     Bench bench(seed);
     Scenario s = random_scenario(rng, bench.model.geo);
-    bench.configure(s.distance, s.layers, s.commit, s.final_window, s.time_edges);
+    bench.configure(s.distance, s.layers, s.commit, s.final_window, s.time_edges, s.weights);
     bench.load(s.defects, s.erasures);
     int steps = bench.decode(rng, false);
     cycles += bench.cycle;
-    std::printf("seed %d: d=%d layers=%d commit=%d final=%d time=%d steps=%d cycles=%llu %s\n",
-                seed, s.distance, s.layers, s.commit, s.final_window, s.time_edges, steps,
+    std::printf("seed %d: d=%d layers=%d commit=%d final=%d time=%d weights=%d%d%d%d steps=%d "
+                "cycles=%llu %s\n",
+                seed, s.distance, s.layers, s.commit, s.final_window, s.time_edges, s.weights[0],
+                s.weights[1], s.weights[2], s.weights[3], steps,
                 static_cast<unsigned long long>(bench.cycle), failures ? "FAIL" : "ok");
   }
   std::printf("total cycles %llu\n", static_cast<unsigned long long>(cycles));

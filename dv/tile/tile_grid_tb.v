@@ -14,6 +14,7 @@ module tile_grid_tb #(
     input  wire [           `KUF_LAYER_W-1:0] cfg_commit_layers,
     input  wire                               cfg_final,
     input  wire                               cfg_time_edges,
+    input  wire [   `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire                               cmd_valid,
     input  wire [             `KUF_CMD_W-1:0] cmd_code,
     input  wire                               load_valid,
@@ -27,7 +28,7 @@ module tile_grid_tb #(
     input  wire                               min_mode,
     output reg                                resp_valid,
     output reg  [            `KUF_WORD_W-1:0] resp_word,
-    output reg  [             `KUF_PORTS-1:0] resp_far_half,
+    output reg                                resp_down_full,
     output reg  [             `KUF_PORTS-1:0] resp_far_visited,
     output reg  [             `KUF_PORTS-1:0] resp_role_edge,
     output reg  [             `KUF_PORTS-1:0] resp_role_boundary,
@@ -55,7 +56,7 @@ module tile_grid_tb #(
 
   wire [TILES-1:0] tile_resp_valid;
   wire [TILES*WORD_W-1:0] tile_resp_word;
-  wire [TILES*PORTS-1:0] tile_far_half;
+  wire [TILES-1:0] tile_down_full;
   wire [TILES*PORTS-1:0] tile_far_visited;
   wire [TILES*PORTS-1:0] tile_role_edge;
   wire [TILES*PORTS-1:0] tile_role_boundary;
@@ -132,6 +133,7 @@ module tile_grid_tb #(
             .cfg_commit_layers (cfg_commit_layers),
             .cfg_final         (cfg_final),
             .cfg_time_edges    (cfg_time_edges),
+            .cfg_weights       (cfg_weights),
             .cmd_valid         (cmd_valid),
             .cmd_code          (cmd_code),
             .load_valid        (load_valid),
@@ -156,7 +158,7 @@ module tile_grid_tb #(
             .li_ack            (li_ack[TILE*LINKS+:LINKS]),
             .resp_valid        (tile_resp_valid[TILE]),
             .resp_word         (tile_resp_word[TILE*WORD_W+:WORD_W]),
-            .resp_far_half     (tile_far_half[TILE*PORTS+:PORTS]),
+            .resp_down_full    (tile_down_full[TILE]),
             .resp_far_visited  (tile_far_visited[TILE*PORTS+:PORTS]),
             .resp_role_edge    (tile_role_edge[TILE*PORTS+:PORTS]),
             .resp_role_boundary(tile_role_boundary[TILE*PORTS+:PORTS]),
@@ -178,14 +180,14 @@ module tile_grid_tb #(
   always @* begin
     resp_valid = 1'b0;
     resp_word = {WORD_W{1'b0}};
-    resp_far_half = {PORTS{1'b0}};
+    resp_down_full = 1'b0;
     resp_far_visited = {PORTS{1'b0}};
     resp_role_edge = {PORTS{1'b0}};
     resp_role_boundary = {PORTS{1'b0}};
     for (tile = 0; tile < TILES; tile = tile + 1) begin
       resp_valid = resp_valid | tile_resp_valid[tile];
       resp_word = resp_word | tile_resp_word[tile*WORD_W+:WORD_W];
-      resp_far_half = resp_far_half | tile_far_half[tile*PORTS+:PORTS];
+      resp_down_full = resp_down_full | tile_down_full[tile];
       resp_far_visited = resp_far_visited | tile_far_visited[tile*PORTS+:PORTS];
       resp_role_edge = resp_role_edge | tile_role_edge[tile*PORTS+:PORTS];
       resp_role_boundary = resp_role_boundary | tile_role_boundary[tile*PORTS+:PORTS];

@@ -7,7 +7,8 @@
 // one layer always see each other. Scans start a layer only when every output
 // register is free, so the pipeline never waits on a neighbour. The tile
 // knows nothing of its position: port roles, access selects and the ID base
-// come in on pins from the array, so one netlist serves every position.
+// come in on pins from the array, so one netlist serves every position, and
+// so do the four class weights of the window.
 module kuf_tile #(
     parameter LAYERS = `KUF_LAYERS,
     parameter TILES  = `KUF_TILES
@@ -26,6 +27,7 @@ module kuf_tile #(
     input  wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
     input  wire                             cfg_final,
     input  wire                             cfg_time_edges,
+    input  wire [ `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire                             cmd_valid,
     input  wire [           `KUF_CMD_W-1:0] cmd_code,
     input  wire                             load_valid,
@@ -50,7 +52,7 @@ module kuf_tile #(
     output wire [           `KUF_LINKS-1:0] li_ack,
     output wire                             resp_valid,
     output wire [          `KUF_WORD_W-1:0] resp_word,
-    output wire [           `KUF_PORTS-1:0] resp_far_half,
+    output wire                             resp_down_full,
     output wire [           `KUF_PORTS-1:0] resp_far_visited,
     output wire [           `KUF_PORTS-1:0] resp_role_edge,
     output wire [           `KUF_PORTS-1:0] resp_role_boundary,
@@ -69,6 +71,8 @@ module kuf_tile #(
   localparam MSG_W = `KUF_MSG_W;
   localparam LINKS = `KUF_LINKS;
   localparam PORTS = `KUF_PORTS;
+  localparam GROWTH_W = `KUF_GROWTH_W;
+  localparam UP_FULL = `KUF_W_FULL_LSB + `KUF_PORT_UP;
 
   // Layer write geometry, matching the read in stage 1
   localparam LANE_W = 2;
@@ -91,6 +95,7 @@ module kuf_tile #(
   reg  [      LAYER_W-1:0] r1_layer_reg;
   reg  [              1:0] r1_kind_reg;
   reg  [         ID_W-1:0] r1_root_reg;
+  reg  [     GROWTH_W-1:0] r1_need_reg;
   reg  [              2:0] r1_port_reg;
 
   reg  [        LINKS-1:0] lo_req_reg;
@@ -99,12 +104,13 @@ module kuf_tile #(
   reg                      push_down_reg;
   reg                      tok_valid_reg;
   reg  [      LAYER_W-1:0] msg_layer_reg;
-  reg  [  `KUF_KIND_W-1:0] msg_kind_reg;
+  reg                      msg_kind_reg;
   reg  [         ID_W-1:0] msg_root_reg;
+  reg  [     GROWTH_W-1:0] msg_growth_reg;
 
   reg                      resp_valid_reg;
   reg  [       WORD_W-1:0] resp_word_reg;
-  reg  [        PORTS-1:0] resp_far_half_reg;
+  reg                      resp_down_full_reg;
   reg  [        PORTS-1:0] resp_far_visited_reg;
   reg  [              1:0] resp_time_edge_reg;
   reg                      resp_up_boundary_reg;
@@ -116,14 +122,15 @@ module kuf_tile #(
   reg                      probe_turn_reg;
   reg                      scan_pending_reg;
   reg                      r1_done_reg;
+  reg                      open_full_reg;
+  reg                      open_visited_reg;
 
   // Layer store columns
   wire [LAYERS*WORD_W-1:0] store_flat;
   wire [       LAYERS-1:0] parity_col;
   wire [       LAYERS-1:0] defect_col;
-  wire [       LAYERS-1:0] up_half_col;
-  wire [       LAYERS-1:0] down_half_col;
-  wire [       LAYERS-1:0] bhalf_col;
+  wire [       LAYERS-1:0] up_full_col;
+  wire [ LINKS*LAYERS-1:0] full_cols;
   wire [       LAYERS-1:0] layer_write;
   wire [       LAYERS-1:0] r1_select;
   wire [       GROUPS-1:0] group_select;
@@ -143,9 +150,8 @@ module kuf_tile #(
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
       localparam integer LANE = layer % LANES;
 
-      wire                    layer_clk;
-      reg  [`KUF_W_ERASURE:0] low_reg;
-      reg                     bhalf_reg;
+      wire                  layer_clk;
+      reg  [`KUF_W_PARITY:0] low_reg;
 
       kuf_clock_gate u_gate (
           .clk        (clk),
@@ -155,16 +161,14 @@ module kuf_tile #(
       );
 
       always @(posedge layer_clk) begin
-        low_reg   <= write_word[`KUF_W_ERASURE:0];
-        bhalf_reg <= write_word[`KUF_W_BHALF];
+        low_reg <= write_word[`KUF_W_PARITY:0];
       end
 
-      assign store_flat[layer*WORD_W+:WORD_W] = {bhalf_reg, busy_reg[layer], low_reg};
+      assign store_flat[layer*WORD_W+:WORD_W] = {busy_reg[layer], low_reg};
       assign parity_col[layer] = low_reg[`KUF_W_PARITY];
       assign defect_col[layer] = low_reg[`KUF_W_DEFECT];
-      assign up_half_col[layer] = low_reg[`KUF_W_HALF_LSB+`KUF_PORT_UP];
-      assign down_half_col[layer] = low_reg[`KUF_W_HALF_LSB+`KUF_PORT_DOWN];
-      assign bhalf_col[layer] = bhalf_reg;
+      assign up_full_col[layer] = low_reg[UP_FULL];
+      assign full_cols[layer*LINKS+:LINKS] = low_reg[`KUF_W_FULL_LSB+:LINKS];
       assign r1_select[layer] = group_select[layer/LANES] &&
           (r1_layer_reg[LANE_W-1:0] == LANE[LANE_W-1:0]);
       assign layer_write[layer] = s1_write && r1_select[layer];
@@ -176,7 +180,11 @@ module kuf_tile #(
   wire                   scan_turn;
   wire                   scan_waiting;
   wire                   search_found;
-  wire [    LAYER_W-1:0] search_layer;
+  wire                   min_found;
+  wire [    LAYER_W-1:0] min_layer_next;
+  wire [    LAYER_W-1:0] last_layer;
+  wire [      LINKS-1:0] spatial_edge;
+  wire [      LINKS-1:0] spatial_boundary;
   // Read by the tile checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   outputs_free;
@@ -187,8 +195,9 @@ module kuf_tile #(
   wire                   s0_valid;
   wire [            1:0] s0_source;
   wire [    LAYER_W-1:0] s0_layer;
-  wire [`KUF_KIND_W-1:0] s0_kind;
+  wire [            1:0] s0_kind;
   wire [       ID_W-1:0] s0_root;
+  wire [   GROWTH_W-1:0] s0_need;
   wire [            2:0] s0_port;
 
   kuf_tile_select #(
@@ -200,9 +209,13 @@ module kuf_tile #(
       .min_mode         (min_mode),
       .cfg_layers       (cfg_layers),
       .cfg_commit_layers(cfg_commit_layers),
+      .cfg_weights      (cfg_weights),
       .busy_col         (busy_reg),
       .parity_col       (parity_col),
-      .bhalf_col        (bhalf_col),
+      .full_cols        (full_cols),
+      .spatial_boundary (spatial_boundary),
+      .open_full        (open_full_reg),
+      .open_visited     (open_visited_reg),
       .defect_col       (defect_col),
       .r1_valid         (r1_valid_reg),
       .r1_source        (r1_source_reg),
@@ -230,11 +243,14 @@ module kuf_tile #(
       .msg_layer        (msg_layer_reg),
       .msg_kind         (msg_kind_reg),
       .msg_root         (msg_root_reg),
+      .msg_growth       (msg_growth_reg),
       .growing          (growing),
       .scan_turn        (scan_turn),
       .scan_waiting     (scan_waiting),
       .search_found     (search_found),
-      .search_layer     (search_layer),
+      .min_found        (min_found),
+      .min_layer        (min_layer_next),
+      .last_layer       (last_layer),
       .outputs_free     (outputs_free),
       .link_take        (link_take),
       .push_up_take     (push_up_take),
@@ -244,6 +260,7 @@ module kuf_tile #(
       .s0_layer         (s0_layer),
       .s0_kind          (s0_kind),
       .s0_root          (s0_root),
+      .s0_need          (s0_need),
       .s0_port          (s0_port)
   );
 
@@ -260,12 +277,11 @@ module kuf_tile #(
     r1_layer_reg  <= s0_layer;
     r1_kind_reg   <= s0_kind;
     r1_root_reg   <= s0_root;
+    r1_need_reg   <= s0_need;
     r1_port_reg   <= s0_port;
   end
 
   // Stage 1: read, update and write back one layer
-  wire [      LINKS-1:0] spatial_edge;
-  wire [      LINKS-1:0] spatial_boundary;
   // Read by the tile checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      LINKS-1:0] spatial_neighbour;
@@ -273,11 +289,12 @@ module kuf_tile #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      PORTS-1:0] send;
   wire                   token;
-  wire [`KUF_KIND_W-1:0] send_kind;
+  wire                   send_kind;
+  wire                   top_layer;
   wire [       ID_W-1:0] root_next;
   wire                   target_read;
   wire [     WORD_W-1:0] resp_word_next;
-  wire [      PORTS-1:0] resp_far_half_next;
+  wire                   resp_down_full_next;
   wire [      PORTS-1:0] resp_far_visited_next;
   wire [            1:0] resp_time_edge_next;
   wire                   resp_up_boundary_next;
@@ -288,18 +305,19 @@ module kuf_tile #(
   ) u_update (
       .store_flat       (store_flat),
       .busy_col         (busy_reg),
-      .up_half_col      (up_half_col),
-      .down_half_col    (down_half_col),
+      .up_full_col      (up_full_col),
       .group_select     (group_select),
       .r1_valid         (r1_valid_reg),
       .r1_source        (r1_source_reg),
       .r1_layer         (r1_layer_reg),
       .r1_kind          (r1_kind_reg),
       .r1_root          (r1_root_reg),
+      .r1_need          (r1_need_reg),
       .r1_port          (r1_port_reg),
-      .cfg_layers       (cfg_layers),
+      .last_layer       (last_layer),
       .cfg_final        (cfg_final),
       .cfg_time_edges   (cfg_time_edges),
+      .cfg_time_weight  (cfg_weights[`KUF_CLASS_TIME*`KUF_WEIGHT_W+:`KUF_WEIGHT_W]),
       .id_base          (id_base),
       .row_code         (row_code),
       .row_north        (row_north),
@@ -310,6 +328,7 @@ module kuf_tile #(
       .spatial_edge     (spatial_edge),
       .spatial_boundary (spatial_boundary),
       .spatial_neighbour(spatial_neighbour),
+      .top_layer        (top_layer),
       .word             (word),
       .s1_write         (s1_write),
       .write_word       (write_word),
@@ -319,7 +338,7 @@ module kuf_tile #(
       .root_next        (root_next),
       .target_read      (target_read),
       .resp_word        (resp_word_next),
-      .resp_far_half    (resp_far_half_next),
+      .resp_down_full   (resp_down_full_next),
       .resp_far_visited (resp_far_visited_next),
       .resp_time_edge   (resp_time_edge_next),
       .resp_up_boundary (resp_up_boundary_next)
@@ -381,14 +400,17 @@ module kuf_tile #(
 
   always @(posedge message_clk) begin
     msg_layer_reg <= r1_layer_reg;
-    msg_kind_reg  <= send_kind;
-    msg_root_reg  <= root_next;
+    msg_kind_reg <= send_kind;
+    msg_root_reg <= root_next;
+    msg_growth_reg <= word[`KUF_W_GROWTH_MSB:`KUF_W_GROWTH_LSB];
   end
 
   genvar port;
   generate
     for (port = 0; port < LINKS; port = port + 1) begin : g_port
-      assign lo_data[port*MSG_W+:MSG_W] = {1'b1, msg_root_reg, msg_kind_reg, msg_layer_reg};
+      assign lo_data[port*MSG_W+:MSG_W] = {
+        msg_growth_reg, msg_root_reg, msg_kind_reg, msg_layer_reg
+      };
     end
   endgenerate
 
@@ -396,7 +418,7 @@ module kuf_tile #(
   always @(posedge clk) begin
     resp_valid_reg <= target_read;
     resp_word_reg <= resp_word_next;
-    resp_far_half_reg <= resp_far_half_next;
+    resp_down_full_reg <= resp_down_full_next;
     resp_far_visited_reg <= resp_far_visited_next;
     resp_time_edge_reg <= resp_time_edge_next;
     resp_up_boundary_reg <= resp_up_boundary_next;
@@ -404,7 +426,6 @@ module kuf_tile #(
 
   wire [LINKS-1:0] resp_spatial_edge = spatial_edge & {LINKS{resp_valid_reg}};
   wire [LINKS-1:0] resp_spatial_boundary = spatial_boundary & {LINKS{resp_valid_reg}};
-  wire resp_bhalf = resp_word_reg[`KUF_W_BHALF];
 
   // Completion flags. The write of the last job becomes visible to the scan
   // one cycle after it leaves the pipeline, which r1_done_reg covers.
@@ -423,7 +444,7 @@ module kuf_tile #(
       probe_turn_reg <= !cmd_valid && scan_turn;
       scan_pending_reg <= growing && scan_waiting;
       r1_done_reg <= r1_valid_reg;
-      min_valid_reg <= search_found && !growing;
+      min_valid_reg <= min_found && !growing;
       cpl_active_reg <= active_next;
       if (!growing) begin
         cpl_odd_reg <= 1'b0;
@@ -435,17 +456,28 @@ module kuf_tile #(
 
   // Min-tree leaf
   always @(posedge clk) begin
-    min_layer_reg <= search_layer;
+    min_layer_reg <= min_layer_next;
+  end
+
+  // Copy of the top layer's up full bit and, from the PEEL command on, of its
+  // visited mark, for the boundary list of the min leaf. Every LOAD writes
+  // the top layer, so like the store they need no reset.
+  always @(posedge clk) begin
+    if (s1_write && top_layer) begin
+      open_full_reg <= write_word[UP_FULL];
+    end
+    if (peel_command) begin
+      open_visited_reg <= 1'b0;
+    end else if (s1_write && top_layer) begin
+      open_visited_reg <= write_word[`KUF_W_BUSY];
+    end
   end
 
   assign lo_req = lo_req_reg;
   assign li_ack = li_ack_reg;
   assign resp_valid = resp_valid_reg;
   assign resp_word = resp_word_reg;
-  assign resp_far_half = {
-    resp_far_half_reg[PORTS-1:LINKS],
-    resp_far_half_reg[LINKS-1:0] | (resp_spatial_boundary & {LINKS{resp_bhalf}})
-  };
+  assign resp_down_full = resp_down_full_reg;
   assign resp_far_visited = resp_far_visited_reg;
   assign resp_role_edge = {resp_time_edge_reg, resp_spatial_edge};
   assign resp_role_boundary = {1'b0, resp_up_boundary_reg, resp_spatial_boundary};

@@ -2,8 +2,8 @@
 
 // Stage 0 of the vertex tile: picks one job per cycle from the load bus, the
 // access bus, the time pushes, the four link inputs and the tile's own scan,
-// and shapes its layer, kind, root and port for the stage 1 register. The
-// scan and the min leaf share one first-set search over the layer columns.
+// and shapes its layer, kind, root, need and port for the stage 1 register.
+// The scan and the min leaf share one first-set search over the layer columns.
 module kuf_tile_select #(
     parameter LAYERS = `KUF_LAYERS
 ) (
@@ -13,9 +13,13 @@ module kuf_tile_select #(
     input  wire                             min_mode,
     input  wire [         `KUF_LAYER_W-1:0] cfg_layers,
     input  wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
+    input  wire [ `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire [               LAYERS-1:0] busy_col,
     input  wire [               LAYERS-1:0] parity_col,
-    input  wire [               LAYERS-1:0] bhalf_col,
+    input  wire [    `KUF_LINKS*LAYERS-1:0] full_cols,
+    input  wire [           `KUF_LINKS-1:0] spatial_boundary,
+    input  wire                             open_full,
+    input  wire                             open_visited,
     input  wire [               LAYERS-1:0] defect_col,
     input  wire                             r1_valid,
     input  wire [                      1:0] r1_source,
@@ -41,13 +45,16 @@ module kuf_tile_select #(
     input  wire                             push_down,
     input  wire                             tok_valid,
     input  wire [         `KUF_LAYER_W-1:0] msg_layer,
-    input  wire [          `KUF_KIND_W-1:0] msg_kind,
+    input  wire                             msg_kind,
     input  wire [            `KUF_ID_W-1:0] msg_root,
+    input  wire [        `KUF_GROWTH_W-1:0] msg_growth,
     output wire                             growing,
     output wire                             scan_turn,
     output wire                             scan_waiting,
     output wire                             search_found,
-    output wire [         `KUF_LAYER_W-1:0] search_layer,
+    output wire                             min_found,
+    output wire [         `KUF_LAYER_W-1:0] min_layer,
+    output wire [         `KUF_LAYER_W-1:0] last_layer,
     output wire                             outputs_free,
     output wire [           `KUF_LINKS-1:0] link_take,
     output wire                             push_up_take,
@@ -55,8 +62,9 @@ module kuf_tile_select #(
     output wire                             s0_valid,
     output wire [                      1:0] s0_source,
     output wire [         `KUF_LAYER_W-1:0] s0_layer,
-    output wire [          `KUF_KIND_W-1:0] s0_kind,
+    output wire [                      1:0] s0_kind,
     output wire [            `KUF_ID_W-1:0] s0_root,
+    output wire [        `KUF_GROWTH_W-1:0] s0_need,
     output wire [                      2:0] s0_port
 );
 
@@ -64,6 +72,8 @@ module kuf_tile_select #(
   localparam ID_W = `KUF_ID_W;
   localparam MSG_W = `KUF_MSG_W;
   localparam LINKS = `KUF_LINKS;
+  localparam GROWTH_W = `KUF_GROWTH_W;
+  localparam WEIGHT_W = `KUF_WEIGHT_W;
   localparam integer LAYER_COUNT = LAYERS;
   localparam [LAYER_W:0] LAYER_LIMIT = LAYER_COUNT[LAYER_W:0];
 
@@ -97,21 +107,42 @@ module kuf_tile_select #(
   // probe looks for parity on idle vertices, which is every parity bit once
   // the tile is quiet, and that is when the window manager samples the odd
   // flag. Layers at or above cfg_layers are never loaded, so a hit counts
-  // only below its limit.
+  // only below its limit. The boundary list is the spatial boundary ports'
+  // full bits, and the open time boundary of the top layer comes from the
+  // tile's copy of that one bit, so the search needs no top-layer decode.
+  //
+  // Parity enters the idle list ungated, which saves a gate per layer. The
+  // window manager issues PEEL only after a quiet MERGE with the odd flag
+  // low, so every loaded parity bit is clear while the min leaf is read.
   assign growing   = phase != PHASE_IDLE;
   assign scan_turn = growing && !probe_turn;
 
   wire busy_list = scan_turn && (phase != PHASE_GROW);
-  wire parity_list = growing && !busy_list;
-  wire bhalf_list = !growing && min_mode;
+  wire boundary_list = !growing && min_mode;
   wire defect_list = !growing && !min_mode;
-  wire [LAYERS-1:0] idle_bits = ({LAYERS{parity_list}} & parity_col) |
-      ({LAYERS{bhalf_list}} & bhalf_col) | ({LAYERS{defect_list}} & defect_col);
+  wire [LINKS-1:0] boundary_ports = spatial_boundary & {LINKS{boundary_list}};
+  reg [LAYERS-1:0] idle_bits;
+  integer column;
+
+  always @* begin
+    for (column = 0; column < LAYERS; column = column + 1) begin
+      idle_bits[column] = parity_col[column] ||
+          (defect_list && defect_col[column]) ||
+          |(full_cols[column*LINKS+:LINKS] & boundary_ports);
+    end
+  end
+
   wire [LAYERS-1:0] search_bits = busy_list ? busy_col : (idle_bits & ~busy_col);
   wire [LAYER_W-1:0] search_limit = (growing || min_mode) ? cfg_layers : cfg_commit_layers;
 
-  assign search_layer = first_set(search_bits);
+  wire [LAYER_W-1:0] search_layer = first_set(search_bits);
   assign search_found = (|search_bits) && (search_layer < search_limit);
+
+  wire open_found = boundary_list && open_full && !open_visited;
+
+  assign min_found = search_found || open_found;
+  assign last_layer = cfg_layers - 1'b1;
+  assign min_layer = search_found ? search_layer : last_layer;
 
   wire scan_found = scan_turn && search_found;
   wire scan_in_flight = r1_valid && (r1_source == SOURCE_SCAN);
@@ -154,20 +185,23 @@ module kuf_tile_select #(
 
   // Incoming message of the chosen port
   reg [LAYER_W-1:0] link_layer;
-  reg [`KUF_KIND_W-1:0] link_kind;
+  reg link_kind;
   reg [ID_W-1:0] link_root;
+  reg [GROWTH_W-1:0] link_growth;
   integer pick;
 
   always @* begin
     link_layer = {LAYER_W{1'b0}};
-    link_kind  = {`KUF_KIND_W{1'b0}};
-    link_root  = {ID_W{1'b0}};
+    link_kind = 1'b0;
+    link_root = {ID_W{1'b0}};
+    link_growth = {GROWTH_W{1'b0}};
     for (pick = 0; pick < LINKS; pick = pick + 1) begin
       link_layer = link_layer |
           (li_data[pick*MSG_W+`KUF_M_LAYER_LSB+:LAYER_W] & {LAYER_W{link_take[pick]}});
-      link_kind = link_kind |
-          (li_data[pick*MSG_W+`KUF_M_KIND_LSB+:`KUF_KIND_W] & {`KUF_KIND_W{link_take[pick]}});
+      link_kind = link_kind | (li_data[pick*MSG_W+`KUF_M_KIND] && link_take[pick]);
       link_root = link_root | (li_data[pick*MSG_W+`KUF_M_ROOT_LSB+:ID_W] & {ID_W{link_take[pick]}});
+      link_growth = link_growth |
+          (li_data[pick*MSG_W+`KUF_M_GROWTH_LSB+:GROWTH_W] & {GROWTH_W{link_take[pick]}});
     end
   end
 
@@ -179,10 +213,25 @@ module kuf_tile_select #(
       (take_push || take_link) ? SOURCE_MESSAGE : SOURCE_SCAN;
   assign s0_layer = ({LAYER_W{take_load}} & load_layer) | ({LAYER_W{take_access}} & acc_layer) |
       ({LAYER_W{take_push}} & push_layer) | link_layer | ({LAYER_W{take_scan}} & search_layer);
-  assign s0_kind = ({2{take_access}} & acc_op) | ({2{take_push}} & msg_kind) | link_kind |
+  assign s0_kind = ({2{take_access}} & acc_op) | {1'b0, (take_push && msg_kind) || link_kind} |
       ({2{take_scan}} & phase);
   assign s0_root = ({ID_W{take_load}} & {{(ID_W - LINKS - 1) {1'b0}}, load_erasure, load_defect}) |
       ({ID_W{take_push}} & msg_root) | link_root;
+
+  // Need: the growth the receiver must hold for the edge to be full, that is
+  // the class weight less the sender's growth, or less 1 for a GROW scan,
+  // whose boundary ports then fill once the old growth reaches it.
+  wire link_diagonal = link_take[0] || link_take[3];
+  wire link_antidiagonal = link_take[1] || link_take[2];
+  wire [WEIGHT_W-1:0] weight = ({WEIGHT_W{link_diagonal}} & cfg_weights[0+:WEIGHT_W]) |
+      ({WEIGHT_W{link_antidiagonal}} & cfg_weights[WEIGHT_W+:WEIGHT_W]) |
+      ({WEIGHT_W{take_push}} & cfg_weights[2*WEIGHT_W+:WEIGHT_W]) |
+      ({WEIGHT_W{take_scan}} & cfg_weights[3*WEIGHT_W+:WEIGHT_W]);
+  wire [GROWTH_W-1:0] addend = ({GROWTH_W{take_push}} & msg_growth) | link_growth |
+      {2'b00, take_scan};
+  wire [GROWTH_W:0] difference = {1'b0, weight} - {1'b0, addend};
+
+  assign s0_need = difference[GROWTH_W] ? {GROWTH_W{1'b0}} : difference[GROWTH_W-1:0];
   assign s0_port = ({3{take_access}} & access_port) | ({3{take_up}} & `KUF_PORT_DOWN) |
       ({3{take_down}} & `KUF_PORT_UP) | {1'b0, link_take[3] | link_take[2], link_take[3] | link_take[1]};
 

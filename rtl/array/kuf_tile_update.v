@@ -2,50 +2,54 @@
 
 // Stage 1 of the vertex tile: reads the layer word addressed by the stage 1
 // register, applies the job to it and returns the word to write back, the
-// messages, token and access response it gives rise to. Port roles come in
-// from the per-row and per-column decode of the array, so the same logic
-// serves every tile position.
+// messages, token and access response it gives rise to. An edge is full once
+// the growth counts of its ends reach the weight of its class. Stage 0 has
+// taken the sender's growth off the weight, so one compare decides it beside
+// the root compare. Port roles come in from the per-row and per-column decode
+// of the array, so the same logic serves every tile position.
 module kuf_tile_update #(
     parameter LAYERS = `KUF_LAYERS,
     parameter TILES  = `KUF_TILES
 ) (
-    input  wire [LAYERS*`KUF_WORD_W-1:0] store_flat,
-    input  wire [            LAYERS-1:0] busy_col,
-    input  wire [            LAYERS-1:0] up_half_col,
-    input  wire [            LAYERS-1:0] down_half_col,
-    input  wire [      (LAYERS+3)/4-1:0] group_select,
-    input  wire                          r1_valid,
-    input  wire [                   1:0] r1_source,
-    input  wire [      `KUF_LAYER_W-1:0] r1_layer,
-    input  wire [                   1:0] r1_kind,
-    input  wire [         `KUF_ID_W-1:0] r1_root,
-    input  wire [                   2:0] r1_port,
-    input  wire [      `KUF_LAYER_W-1:0] cfg_layers,
-    input  wire                          cfg_final,
-    input  wire                          cfg_time_edges,
-    input  wire [       `KUF_TILE_W-1:0] id_base,
-    input  wire                          row_code,
-    input  wire                          row_north,
-    input  wire                          row_south,
-    input  wire                          column_code,
-    input  wire                          column_west,
-    input  wire                          column_east,
-    output wire [        `KUF_LINKS-1:0] spatial_edge,
-    output wire [        `KUF_LINKS-1:0] spatial_boundary,
-    output wire [        `KUF_LINKS-1:0] spatial_neighbour,
-    output wire [       `KUF_WORD_W-1:0] word,
-    output reg                           s1_write,
-    output reg  [       `KUF_WORD_W-1:0] write_word,
-    output reg  [        `KUF_PORTS-1:0] send,
-    output reg                           token,
-    output reg  [       `KUF_KIND_W-1:0] send_kind,
-    output reg  [         `KUF_ID_W-1:0] root_next,
-    output wire                          target_read,
-    output wire [       `KUF_WORD_W-1:0] resp_word,
-    output wire [        `KUF_PORTS-1:0] resp_far_half,
-    output wire [        `KUF_PORTS-1:0] resp_far_visited,
-    output wire [                   1:0] resp_time_edge,
-    output wire                          resp_up_boundary
+    input  wire [      LAYERS*`KUF_WORD_W-1:0] store_flat,
+    input  wire [                  LAYERS-1:0] busy_col,
+    input  wire [                  LAYERS-1:0] up_full_col,
+    input  wire [            (LAYERS+3)/4-1:0] group_select,
+    input  wire                                r1_valid,
+    input  wire [                         1:0] r1_source,
+    input  wire [            `KUF_LAYER_W-1:0] r1_layer,
+    input  wire [                         1:0] r1_kind,
+    input  wire [               `KUF_ID_W-1:0] r1_root,
+    input  wire [           `KUF_GROWTH_W-1:0] r1_need,
+    input  wire [                         2:0] r1_port,
+    input  wire [            `KUF_LAYER_W-1:0] last_layer,
+    input  wire                                cfg_final,
+    input  wire                                cfg_time_edges,
+    input  wire [           `KUF_WEIGHT_W-1:0] cfg_time_weight,
+    input  wire [             `KUF_TILE_W-1:0] id_base,
+    input  wire                                row_code,
+    input  wire                                row_north,
+    input  wire                                row_south,
+    input  wire                                column_code,
+    input  wire                                column_west,
+    input  wire                                column_east,
+    output wire [              `KUF_LINKS-1:0] spatial_edge,
+    output wire [              `KUF_LINKS-1:0] spatial_boundary,
+    output wire [              `KUF_LINKS-1:0] spatial_neighbour,
+    output wire                                top_layer,
+    output wire [             `KUF_WORD_W-1:0] word,
+    output reg                                 s1_write,
+    output reg  [             `KUF_WORD_W-1:0] write_word,
+    output reg  [              `KUF_PORTS-1:0] send,
+    output reg                                 token,
+    output reg                                 send_kind,
+    output reg  [               `KUF_ID_W-1:0] root_next,
+    output wire                                target_read,
+    output wire [             `KUF_WORD_W-1:0] resp_word,
+    output wire                                resp_down_full,
+    output wire [              `KUF_PORTS-1:0] resp_far_visited,
+    output wire [                         1:0] resp_time_edge,
+    output wire                                resp_up_boundary
 );
 
   localparam WORD_W = `KUF_WORD_W;
@@ -53,11 +57,12 @@ module kuf_tile_update #(
   localparam ID_W = `KUF_ID_W;
   localparam LINKS = `KUF_LINKS;
   localparam PORTS = `KUF_PORTS;
+  localparam FULL_W = `KUF_FULL_W;
+  localparam GROWTH_W = `KUF_GROWTH_W;
 
   // Layer read geometry
   localparam LANE_W = 2;
   localparam LANES = 1 << LANE_W;
-  localparam READ_W = WORD_W + 4;
 
   localparam [1:0] SOURCE_LOAD = 2'd0;
   localparam [1:0] SOURCE_ACCESS = 2'd1;
@@ -89,11 +94,12 @@ module kuf_tile_update #(
   //
   // We read in two steps, a one-hot pick among groups of four layers and
   // then a 4:1 pick on the low layer bits, because that maps to fewer cells
-  // than one pick over every layer. The far ends of the time edges ride
-  // along as four extra bits taken from the layers above and below.
+  // than one pick over every layer. The busy marks of both time neighbours
+  // and the up full bit of the layer below ride along as three extra bits.
+  localparam READ_W = WORD_W + 3;
+
   wire    [      LAYERS+1:0] busy_pad = {1'b0, busy_col, 1'b0};
-  wire    [      LAYERS+1:0] up_half_pad = {1'b0, up_half_col, 1'b0};
-  wire    [      LAYERS+1:0] down_half_pad = {1'b0, down_half_col, 1'b0};
+  wire    [        LAYERS:0] up_full_pad = {up_full_col, 1'b0};
   reg     [LANES*READ_W-1:0] read_lanes;
   reg     [      READ_W-1:0] read_word;
   integer                    column;
@@ -104,8 +110,7 @@ module kuf_tile_update #(
       read_lanes[(column%LANES)*READ_W+:READ_W] = read_lanes[(column%LANES)*READ_W+:READ_W] | ({
         busy_pad[column],
         busy_pad[column+2],
-        up_half_pad[column],
-        down_half_pad[column+2],
+        up_full_pad[column],
         store_flat[column*WORD_W+:WORD_W]
       } & {READ_W{group_select[column/LANES]}});
     end
@@ -114,13 +119,17 @@ module kuf_tile_update #(
 
   assign word = read_word[WORD_W-1:0];
 
+  // Far ends of the time edges
+  wire far_down_busy = read_word[WORD_W+2];
+  wire far_up_busy = read_word[WORD_W+1];
+  wire down_full = read_word[WORD_W];
+
   wire [ID_W-1:0] word_root = word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
-  wire [PORTS-1:0] word_half = word[`KUF_W_HALF_MSB:`KUF_W_HALF_LSB];
+  wire [GROWTH_W-1:0] word_growth = word[`KUF_W_GROWTH_MSB:`KUF_W_GROWTH_LSB];
+  wire [FULL_W-1:0] word_full = word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB];
   wire word_defect = word[`KUF_W_DEFECT];
   wire word_parity = word[`KUF_W_PARITY];
-  wire word_erasure = word[`KUF_W_ERASURE];
   wire word_busy = word[`KUF_W_BUSY];
-  wire word_bhalf = word[`KUF_W_BHALF];
 
   wire [ID_W-1:0] own_id = layer_id(id_base, r1_layer);
   wire is_root = word_root == own_id;
@@ -135,59 +144,57 @@ module kuf_tile_update #(
 
   // Time roles of the addressed layer
   wire time_on = cfg_time_edges && in_code;
-  wire top_layer = {1'b0, r1_layer} + 1'b1 == {1'b0, cfg_layers};
+  assign top_layer = r1_layer == last_layer;
   wire up_edge = time_on && !(top_layer && cfg_final);
   wire up_boundary = time_on && top_layer && !cfg_final;
   wire down_edge = time_on && (r1_layer != {LAYER_W{1'b0}});
-  wire [PORTS-1:0] role_edge = {down_edge, up_edge, spatial_edge};
-  wire [PORTS-1:0] role_boundary = {1'b0, up_boundary, spatial_boundary};
+  wire [FULL_W-1:0] role_boundary = {up_boundary, spatial_boundary};
   wire [PORTS-1:0] role_neighbour = {down_edge, up_edge && !up_boundary, spatial_neighbour};
+  wire [PORTS-1:0] full = {down_full, word_full};
 
-  // Far ends of the time edges
-  wire far_down_busy = read_word[WORD_W+3];
-  wire far_up_busy = read_word[WORD_W+2];
-  wire far_down_half = read_word[WORD_W+1];
-  wire far_up_half = read_word[WORD_W];
+  // Edge rule. A GROW scan's need is the boundary weight less 1, and the
+  // open time boundary takes the new growth against the time weight.
+  wire reach = word_growth >= r1_need;
+  wire growth_step = word_growth != `KUF_GROWTH_MAX;
+  wire [GROWTH_W-1:0] growth_next = word_growth + {{(GROWTH_W - 1) {1'b0}}, growth_step};
+  wire reach_open = growth_next >= cfg_time_weight;
 
-  reg [PORTS-1:0] half_next;
+  reg port_full;
+  reg newly_full;
+  reg [PORTS-1:0] port_select;
+  reg [FULL_W-1:0] full_next;
+  reg [GROWTH_W-1:0] growth_write;
   reg defect_next;
   reg parity_next;
-  reg erasure_next;
   reg busy_next;
-  reg bhalf_next;
-  reg port_half;
-  reg [PORTS-1:0] grow_own;
-  reg [PORTS-1:0] grow_far;
   reg [LINKS-1:0] load_erased;
-  wire boundary_adopt = word_bhalf && |(word_half & role_boundary);
+  wire boundary_adopt = |(word_full & role_boundary);
 
   always @* begin
     root_next = word_root;
-    half_next = word_half;
+    growth_write = word_growth;
+    full_next = word_full;
     defect_next = word_defect;
     parity_next = word_parity;
-    erasure_next = word_erasure;
     busy_next = word_busy;
-    bhalf_next = word_bhalf;
     send = {PORTS{1'b0}};
     token = 1'b0;
     send_kind = `KUF_KIND_ROOT;
     s1_write = 1'b0;
-    port_half = (r1_port < PORTS) ? word_half[r1_port] : 1'b0;
-    grow_own = {PORTS{1'b0}};
-    grow_far = {PORTS{1'b0}};
+    port_select = {{(PORTS - 1) {1'b0}}, 1'b1} << r1_port;
+    port_full = |(full & port_select);
+    newly_full = reach && !port_full;
     load_erased = r1_root[LINKS:1] & spatial_edge;
 
     case (r1_source)
       SOURCE_LOAD: begin
         s1_write = 1'b1;
         root_next = own_id;
-        half_next = {2'b00, load_erased};
+        growth_write = {GROWTH_W{1'b0}};
+        full_next = {1'b0, load_erased};
         defect_next = r1_root[0];
         parity_next = r1_root[0];
-        erasure_next = |load_erased;
         busy_next = |load_erased;
-        bhalf_next = |(load_erased & spatial_boundary);
       end
 
       SOURCE_ACCESS: begin
@@ -210,30 +217,24 @@ module kuf_tile_update #(
 
       SOURCE_MESSAGE: begin
         s1_write = 1'b1;
-        case (r1_kind)
-          `KUF_KIND_ROOT: begin
-            if (port_half) begin
-              if (r1_root < word_root) begin
-                root_next = r1_root;
-                busy_next = 1'b1;
-              end else if (r1_root != word_root) begin
-                busy_next = 1'b1;
-              end
+        if (r1_kind[0] == `KUF_KIND_ROOT) begin
+          // The down bit lives in the layer below, which our push will set
+          if (newly_full) begin
+            full_next = word_full | port_select[FULL_W-1:0];
+            busy_next = 1'b1;
+          end
+          if (port_full || reach) begin
+            if (r1_root < word_root) begin
+              root_next = r1_root;
+              busy_next = 1'b1;
+            end else if (r1_root != word_root) begin
+              busy_next = 1'b1;
             end
           end
-          `KUF_KIND_GROW: begin
-            if (r1_port < PORTS) half_next[r1_port] = 1'b1;
-            // An odd receiver that has not grown yet must stay on the GROW list
-            busy_next = word_busy || !word_parity;
-          end
-          `KUF_KIND_ODD: begin
-            if (port_half && !word_parity) begin
-              parity_next = 1'b1;
-              busy_next   = 1'b1;
-            end
-          end
-          default: s1_write = 1'b0;
-        endcase
+        end else if (port_full && !word_parity) begin
+          parity_next = 1'b1;
+          busy_next   = 1'b1;
+        end
       end
 
       default: begin
@@ -248,22 +249,20 @@ module kuf_tile_update #(
               parity_next = 1'b0;
               token = !boundary_adopt && (word_root != {ID_W{1'b0}});
             end
-            send = word_half & role_neighbour;
+            send = role_neighbour;
             send_kind = `KUF_KIND_ROOT;
             busy_next = 1'b0;
           end
           PHASE_ODD: begin
-            send = word_parity ? (word_half & role_neighbour) : {PORTS{1'b0}};
+            send = word_parity ? (full & role_neighbour) : {PORTS{1'b0}};
             send_kind = `KUF_KIND_ODD;
             busy_next = 1'b0;
           end
           PHASE_GROW: begin
-            grow_own = word_parity ? (role_edge & ~word_half) : {PORTS{1'b0}};
-            grow_far = word_parity ? (role_edge & word_half) : {PORTS{1'b0}};
-            half_next = word_half | grow_own;
-            bhalf_next = word_bhalf || |(grow_far & role_boundary);
-            send = grow_far & role_neighbour;
-            send_kind = `KUF_KIND_GROW;
+            if (word_parity) begin
+              growth_write = growth_next;
+              full_next = word_full | (role_boundary & {reach_open, {LINKS{reach}}});
+            end
             parity_next = word_parity && is_root;
             busy_next = 1'b1;
           end
@@ -278,9 +277,7 @@ module kuf_tile_update #(
       token = 1'b0;
     end
 
-    write_word = {
-      bhalf_next, busy_next, erasure_next, parity_next, defect_next, half_next, root_next
-    };
+    write_word = {busy_next, parity_next, defect_next, full_next, growth_write, root_next};
   end
 
   // Access response, zero unless this tile is the target or faces it
@@ -299,13 +296,9 @@ module kuf_tile_update #(
   // The spatial role bits of the target are static and are added after the register
   assign target_read = access_read_done && (r1_port == ACCESS_TARGET);
   assign resp_word = target_read ? word : {WORD_W{1'b0}};
+  assign resp_down_full = target_read && down_full;
   assign resp_time_edge = target_read ? {down_edge, up_edge} : 2'b00;
   assign resp_up_boundary = target_read && up_boundary;
-  assign resp_far_half = target_read ? {
-    role_neighbour[`KUF_PORT_DOWN] && far_down_half,
-    (role_neighbour[`KUF_PORT_UP] && far_up_half) || (up_boundary && word_bhalf),
-    {LINKS{1'b0}}
-  } : {2'b00, facing & {LINKS{port_half}}};
   assign resp_far_visited = target_read ? {
     role_neighbour[`KUF_PORT_DOWN] && far_down_busy,
     role_neighbour[`KUF_PORT_UP] && far_up_busy,

@@ -24,6 +24,9 @@ module kuf_tile_checker #(
     input logic                          r1_valid_reg,
     input logic [                   1:0] r1_source_reg,
     input logic [      `KUF_LAYER_W-1:0] r1_layer_reg,
+    input logic [                   2:0] r1_port_reg,
+    input logic                          open_full_reg,
+    input logic                          open_visited_reg,
     input logic [        `KUF_LINKS-1:0] spatial_neighbour,
     input logic                          s0_valid,
     input logic [                   1:0] s0_source,
@@ -34,10 +37,13 @@ module kuf_tile_checker #(
 );
 
   localparam [1:0] SOURCE_LOAD = 2'd0;
+  localparam GROWTH_LSB = `KUF_W_GROWTH_LSB;
+  localparam FULL_LSB = `KUF_W_FULL_LSB;
+  localparam UP_FULL = `KUF_W_FULL_LSB + `KUF_PORT_UP;
   localparam [1:0] SOURCE_MESSAGE = 2'd2;
   localparam [1:0] SOURCE_SCAN = 2'd3;
 
-  // Root monotonicity between loads, on the store itself. The previous values
+  // Root, growth and full monotonicity between loads, on the store itself. The previous values
   // are kept in local registers because the store may take stray writes in the
   // first reset cycle, before the pipeline valid bit is cleared.
   logic reset_done;
@@ -50,12 +56,18 @@ module kuf_tile_checker #(
   generate
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
       wire [`KUF_ID_W-1:0] root = store_flat[layer*`KUF_WORD_W+`KUF_W_ROOT_LSB+:`KUF_ID_W];
+      wire [`KUF_GROWTH_W-1:0] growth = store_flat[layer*`KUF_WORD_W+GROWTH_LSB+:`KUF_GROWTH_W];
+      wire [`KUF_FULL_W-1:0] full = store_flat[layer*`KUF_WORD_W+FULL_LSB+:`KUF_FULL_W];
       wire load_write = layer_write[layer] && r1_source_reg == SOURCE_LOAD;
       logic [`KUF_ID_W-1:0] root_before;
+      logic [`KUF_GROWTH_W-1:0] growth_before;
+      logic [`KUF_FULL_W-1:0] full_before;
       logic loaded_before;
 
       always_ff @(posedge clk) begin
         root_before   <= root;
+        growth_before <= growth;
+        full_before   <= full;
         loaded_before <= load_write;
       end
 
@@ -63,6 +75,16 @@ module kuf_tile_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           reset_done && !loaded_before |-> root <= root_before)
       else $error("tile: root of layer %0d rose from %0d to %0d", layer, root_before, root);
+
+      a_growth_monotonic :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reset_done && !loaded_before |-> growth >= growth_before)
+      else $error("tile: growth of layer %0d fell from %0d to %0d", layer, growth_before, growth);
+
+      a_full_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reset_done && !loaded_before |-> (full_before & ~full) == '0)
+      else $error("tile: full bits of layer %0d went from %02x to %02x", layer, full_before, full);
     end
   endgenerate
 
@@ -71,6 +93,78 @@ module kuf_tile_checker #(
       s1_write && r1_source_reg != SOURCE_LOAD |->
       write_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] <= word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB])
   else $error("tile: update raised a root");
+
+  // Growth moves by one step at most, and only in GROW scans
+  wire [`KUF_GROWTH_W-1:0] word_growth = word[`KUF_W_GROWTH_MSB:`KUF_W_GROWTH_LSB];
+  wire [`KUF_GROWTH_W-1:0] write_growth = write_word[`KUF_W_GROWTH_MSB:`KUF_W_GROWTH_LSB];
+
+  a_update_growth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_write && r1_source_reg != SOURCE_LOAD |->
+      write_growth == word_growth ||
+      (r1_source_reg == SOURCE_SCAN && {1'b0, write_growth} == {1'b0, word_growth} + 1'b1))
+  else $error("tile: update moved growth from %0d to %0d", word_growth, write_growth);
+
+  a_update_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_write && r1_source_reg != SOURCE_LOAD |->
+      (word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB] & ~write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]) == '0)
+  else $error("tile: update cleared a full bit");
+
+  wire [7:0] write_full = {3'b000, write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]};
+
+  // A root taken from a message crosses a full edge. The down edge's bit is
+  // set in the layer below by the push that answers, so it is not checked here.
+  a_root_over_full_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_write && r1_source_reg == SOURCE_MESSAGE && r1_port_reg < `KUF_PORT_DOWN &&
+      write_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] != word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] |->
+      write_full[r1_port_reg])
+  else $error("tile: root taken over port %0d, which is not full", r1_port_reg);
+
+  // The copies of the top layer's up full bit and, during PEEL, of its
+  // visited mark match the store once a LOAD has written the top layer
+  wire [`KUF_LAYER_W-1:0] top = cfg_layers - 1'b1;
+  logic top_loaded;
+  logic peeling;
+  logic [`KUF_LAYER_W-1:0] layers_before;
+
+  always_ff @(posedge clk) begin
+    layers_before <= cfg_layers;
+    if (!rst_n || cfg_layers != layers_before) begin
+      top_loaded <= 1'b0;
+    end else if (r1_valid_reg && r1_source_reg == SOURCE_LOAD && s1_write &&
+                 r1_layer_reg == top) begin
+      top_loaded <= 1'b1;
+    end
+    if (!rst_n) begin
+      peeling <= 1'b0;
+    end else if (cmd_valid) begin
+      peeling <= cmd_code == `KUF_CMD_PEEL;
+    end
+  end
+
+  a_open_full_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      top_loaded && cfg_layers != '0 && cfg_layers <= LAYERS |->
+      open_full_reg == store_flat[top*`KUF_WORD_W+UP_FULL])
+  else $error("tile: open boundary copy %0d, top layer %0d holds %0d", open_full_reg, top,
+              store_flat[top*`KUF_WORD_W+UP_FULL]);
+
+  a_open_visited_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      top_loaded && peeling && cfg_layers != '0 && cfg_layers <= LAYERS |->
+      open_visited_reg == store_flat[top*`KUF_WORD_W+`KUF_W_BUSY])
+  else $error("tile: visited copy %0d, top layer %0d holds %0d", open_visited_reg, top,
+              store_flat[top*`KUF_WORD_W+`KUF_W_BUSY]);
+
+  c_open_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) top_loaded && peeling && open_full_reg);
+
+  c_growth_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_write && r1_source_reg == SOURCE_SCAN && word_growth == `KUF_GROWTH_MAX &&
+      word[`KUF_W_PARITY]);
 
   // Environment rules
   a_load_access_apart :
@@ -141,6 +235,9 @@ bind kuf_tile kuf_tile_checker #(
     .r1_valid_reg     (r1_valid_reg),
     .r1_source_reg    (r1_source_reg),
     .r1_layer_reg     (r1_layer_reg),
+    .r1_port_reg      (r1_port_reg),
+    .open_full_reg    (open_full_reg),
+    .open_visited_reg (open_visited_reg),
     .spatial_neighbour(spatial_neighbour),
     .s0_valid         (s0_valid),
     .s0_source        (s0_source),
