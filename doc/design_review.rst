@@ -5,12 +5,15 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. Every
 fault below was shown with such a case and fixed in the plan, and the
 specification now carries the fix. A second reading of the plan later added
-cases 12 to 15, and the review of the configuration epochs cases 16 to 18.
+cases 12 to 15, and the review of the configuration epochs and integer edge
+weights cases 16 to 20.
 
 The last column names the top-level test or run that covers the fault and
 its result on the design as of this revision. "Planned" means the test is
 described in the test plan but does not run yet. Unit tests named here are
 kept by their units, and their results are not recorded in this table.
+Every result given here was obtained on the design of release 1.0, before
+integer edge weights, and has not been repeated on the weighted design.
 
 .. csv-table::
    :header: No., Failing case, Severity, Fix, Covered by
@@ -22,7 +25,7 @@ kept by their units, and their results are not recorded in this table.
    4, "The end of run is not stored with the rounds. A final round dropped on overflow, or a final packet one word short, leaves the next run's first round XORed with the old run, and a window spans two runs.", "wrong result, lost data", "Every buffered round carries an end-of-run bit and windows are cut there. A dropped final packet clears the reference and marks the newest buffered round of the stream as end of run.", "test-top-overflow (finals inside the dropped rounds) and test-top-config (a short final packet), both pass."
    5, "A format change has no cut point: a distance change applied while a final window decodes frames the next run at one distance and decodes it at another, and back-to-back runs never leave the block idle.", "wrong result, change never applied", "Format fields switch at ingest at the first packet after every stream's last round was final. Every buffered round carries its epoch, and every window is decoded with the epoch of its first round. STATUS.PENDING shows a waiting change.", "test-top-review-config (a format change in mid-run, and one while another stream drains, pass)."
    6, "Parallel boundary edges have no tie-break: a vertex at a corner of the code has two boundary edges, and the RTL and the model may emit different data qubits.", model mismatch, "Edges are examined in increasing neighbour ID and then increasing port index.", "test-top-corners (lone errors at the four corners and on every boundary of a distance-7 code, Z errors for the X graph and X errors for the Z graph, pass)."
-   7, "The tile area target was eased by excluding the read multiplexer and write decode, over 1,000 cells together.", target at risk, "Only the storage elements are excluded. One pipeline read port, parallel column reads and a clock gate per layer.", "make tile-area in CI: one tile netlist for every array position, its position and role pins free, 1,491 cells besides the store flops, under 1,500."
+   7, "The tile area target was eased by excluding the read multiplexer and write decode, over 1,000 cells together.", target at risk, "Only the storage elements are excluded. One pipeline read port, parallel column reads and a clock gate per layer.", "make tile-area in CI: one tile netlist for every array position, its position and role pins free, 1,491 cells besides the store flops, under 1,500, for the tile of release 1.0. The weighted tile has not been measured."
    8, "W = 0 or W = 1 is accepted and the commit pointer never moves.", hang, "W must be even and 2 to 34, and other sets are refused with BAD_CONFIG.", "test-top-config (every refused configuration, passes)."
    9, "Reset keeps the previous-round reference and the frames, so after a reset in mid-traffic the first events and frames come from before it.", wrong result, "Per-stream valid bits, cleared by reset, make them read as zero until written.", "test-top-reset (reset in mid-decode and mid-packet, an AXI4-Lite read and a packet in the first cycle after reset, new runs compared with a fresh model, pass)."
    10, "The buffer schedule has no slot for the commit write-back, so a row write or the write-back is lost when a load takes every loader slot.", lost data, "The write-back owns one cycle in four of the buffer's fixed schedule, which ingest uses while no write-back waits, so it is done within 9 cycles of its request and before the next load of that stream and basis.", "test-top-writeback-full-rate (back-to-back input on four streams at distance 9 with erasure while windows load and commit, then distance 11 without erasure, the 9-cycle bound asserted by the buffer checker), test-top-corners and test-top-overflow (measurement errors across the commit line, write-back cover point hit), test-top-traffic (four streams with erasure), all pass."
@@ -34,3 +37,5 @@ kept by their units, and their results are not recorded in this table.
    16, "The epoch table fills and hangs ingest. Four in-place changes one packet apart fill the four entries at d = 17, W = 34, and a packet that waits for entry 0 to free up holds ``s_axis_tready`` low, while entry 0 frees only when the window of rounds 0 to 33 commits, which needs rounds that can no longer arrive.", hang, "Ingest never waits for an epoch in the middle of a run. A set without a format change that needs an entry while all four are in use is refused with EPOCH_FULL and changes nothing, and a set equal to the newest epoch opens nothing.", "test-top-epoch-full (a new W after each of the first four packets, the fourth write refused, no input stall, CONFIG, ACTIVE and PENDING unchanged, records bit-exact before and after, passes); test-csr and test-ingest for the entry choice."
    17, "Two rules for the first window of a change: one applied a change from the next window after the write, the other from the first window whose first round came after it, and in a running stream they disagree. A round's epoch was taken at framing in one place and at acceptance in another.", model mismatch, "One rule: a round carries the epoch current when its first beat is accepted, a write that takes effect in that same cycle applies from the next packet, and every window is decoded under the epoch of its first round.", "test-top-epoch-timing (a write taking effect in the cycle of a first beat, and writes between a first beat and its TLAST, W = 2 so every window shows its epoch, passes). test-top-soak-inplace and test-top-streams-modes-short pass. test-top-epoch-drain (the interface's example, a basis change and a W change on one stream while the other drains) passes, and test-top-d5-epoch-random runs twelve generated cases of in-place writes, replaced sets and EPOCH_FULL bursts."
    18, "The write-back meets the next load. With the output held, a queued window of the same stream and basis can load right after a commit, before the toggled events of the first buffer layer are written back, and shrinking W in the middle of a run reaches the same state.", wrong result, "Already held off: LOAD of a stream and basis waits until the previous window of that stream and basis has written back (case 12), whatever W the windows have.", "test-top-epoch-held (output held while 24 rounds of W = 10 and 20 of W = 2 arrive, measurement errors on the commit line, write-back and residual cover points required, passes)."
+   19, "Diagonal classes swap under the Z rotation. The rotation ``(i, j) -> (d - j, i)`` turns one diagonal into the other, so with Z weights 1 and 5 on the two diagonals, weights assigned by the array's orientation join two defects through the boundary instead of through their edge.", "wrong result, model mismatch", "Classes are physical orientations, the same in both bases. For a Z window the array hands the tiles the two diagonal weights swapped.", "test-top-weights-diagonal (unequal diagonal weights in each basis, bit-exact against the model, which assigns classes by physical orientation). Planned."
+   20, "A set applied in halves. If a WEIGHTS write took effect on its own, software that writes CONFIG and then WEIGHTS would have a packet between the two open an epoch with the new basis and the old weights, which no write ever gave as a set, and a later packet open a second epoch.", wrong result, "WEIGHTS only stages. The next CONFIG write takes the staged weights into its set, which applies whole, and a set with a format change waits whole.", "test-top-weights-staging (CONFIG and WEIGHTS writes with packets between them, every window's basis and weights checked against the model at its LOAD). Planned."

@@ -172,6 +172,7 @@ strobed bytes replaced.
    0x040, STAGGER, RO, 0, "bits ``6s + 5 : 6s`` stagger ``k`` of stream ``s``'s current run"
    0x044, FRAME_SEL, RW, 0, frame read selection (below)
    0x048, FRAME_DATA, RO, 0, 32 bits of the selected frame
+   0x04C, WEIGHTS, RW, 0x22222222, "edge weights staged for the next CONFIG write (below)"
 
 Counters are 32 bits and wrap. ``ROUND_PERIOD`` 0 behaves as 1.
 
@@ -194,7 +195,7 @@ STATUS
 
    0, OVERFLOW, RW1C, a round was dropped for overflow
    1, FRAMING, RW1C, a packet was dropped for framing
-   2, BAD_CONFIG, RW1C, a CONFIG write was refused as an invalid set
+   2, BAD_CONFIG, RW1C, "a CONFIG write was refused as an invalid set, its own fields or the staged weights"
    3, EPOCH_FULL, RW1C, a CONFIG write was refused because every epoch entry was in use
    8, PENDING, RO, "an accepted set waits for its epoch to open (at the next packet, or at the format switch)"
    9, BUSY, RO, "a round is buffered, or a window is being decoded, committed or sent"
@@ -229,19 +230,83 @@ stream (16 at distance 5 and W = 10, see "Build sizes" in the unit interfaces
 document), so it drops rounds for overflow sooner. No register shows the
 build size, so software must know the build it runs on.
 
+WEIGHTS
+~~~~~~~
+
+WEIGHTS holds the eight edge weights, one 4-bit field per basis and edge
+class. The classes are physical orientations and are defined in the
+specification, section "Edge classes and weights". With basis X 0 and Z 1
+and classes NWSE 0, NESW 1, TIME 2 and BOUNDARY 3, field
+``f = 4 * basis + class`` sits at bits ``4f + 3 : 4f``.
+
+.. csv-table::
+   :header: Bits, Basis, Class, Reset
+
+   "3:0", X, NWSE, 2
+   "7:4", X, NESW, 2
+   "11:8", X, TIME, 2
+   "15:12", X, BOUNDARY, 2
+   "19:16", Z, NWSE, 2
+   "23:20", Z, NESW, 2
+   "27:24", Z, TIME, 2
+   "31:28", Z, BOUNDARY, 2
+
+A weight is 1 to 7. WEIGHTS only stages: it reads back all 32 bits as
+written, and a write by itself changes no set, epoch or window. The next
+CONFIG write takes the staged weights into its set together with its own
+fields. If any field of WEIGHTS is 0 or 8 and above, that CONFIG write is
+refused with BAD_CONFIG and changes nothing, and so is every later one until
+WEIGHTS is rewritten. Otherwise the whole set, CONFIG fields and weights, is
+checked and applied under the epoch rule below. A weights change is not a
+format change, so a set that changes only weights opens its epoch at the
+next packet, and a set with a format change takes its weights along to the
+format switch.
+
+To change the weights alone, software writes WEIGHTS and then writes CONFIG
+again with its current value. ACTIVE then reads as before, because it shows
+only the CONFIG fields of the newest epoch, but STATUS.PENDING shows that a
+new set waits. No register reads back the weights of an epoch.
+
+Writing WEIGHTS first and CONFIG second is the order to use. As an example,
+the newest epoch is basis X with every weight 2, and software writes CONFIG
+with basis Z and then WEIGHTS with 0x74777477. A packet accepted between the
+two writes opens basis Z with every weight 2, the weights that were staged
+when CONFIG was written, and the new weights reach no window until the next
+CONFIG write. In the other order a packet between the writes still carries
+the old epoch, and the first packet after the CONFIG write opens basis Z
+with the new weights. In neither order does a packet see half a set.
+
+Software chooses the weights from its noise model. The harness and the
+reference model use the following rule, given here as an example. For basis
+``b`` and class ``c`` with error probability ``p_c`` in parts per million
+(an integer from 1 to 499,999),
+
+``L_c = ln((1e6 - p_c) / p_c)`` and ``w_c = floor(7 * L_c / L_max + 0.5)``,
+clamped to 1 to 7,
+
+where ``L_max`` is the largest ``L_c`` of the four classes of basis ``b``,
+all in double precision. Data errors of 0.2% (2,000 ppm) on NWSE, NESW and
+BOUNDARY and measurement errors of 2% (20,000 ppm) on TIME give ``L`` of
+6.213 for the three data classes and 3.892 for TIME. The weights are then 7,
+7, 4 and 7 in each basis, and WEIGHTS is 0x74777477. The rule gives the
+least likely class of a basis weight 7, so equal probabilities give every
+weight 7 and not the reset value's every weight 2.
+
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
 
-The block keeps up to four whole sets, the epochs, and every round carries
-the epoch that is current when its first beat is accepted. Every window is
-decoded under the epoch of its first round, and an epoch never changes once
-it is open. So which window first uses a new setting follows from the order
-of CONFIG writes and packets at the ports, never from decode time or output
-backpressure. ACTIVE shows the newest epoch and CONFIG the last accepted set.
+The block keeps up to four whole sets (CONFIG fields and edge weights), the
+epochs, and every round carries the epoch that is current when its first
+beat is accepted. Every window is decoded under the epoch of its first
+round, and an epoch never changes once it is open. So which window first
+uses a new setting follows from the order of CONFIG writes and packets at
+the ports, never from decode time or output backpressure. ACTIVE shows the CONFIG fields of the newest epoch and CONFIG
+those of the last accepted set.
 
-A valid set that differs from ACTIVE becomes the pending set (STATUS.PENDING)
-and replaces any set that was pending before. A valid set equal to ACTIVE
-cancels the pending set and opens nothing.
+A valid set that differs from the newest epoch, in its CONFIG fields or its
+weights, becomes the pending set (STATUS.PENDING) and replaces any set that
+was pending before. A valid set equal to the newest epoch cancels the
+pending set and opens nothing.
 
 * A pending set that changes no format field (DIST, ERASURE, STREAMS) opens
   a new epoch at the next packet whose first beat is accepted, on any stream,
@@ -272,7 +337,8 @@ window that cannot be decoded before round 33 arrives.
 
 Timing at the ports is exact. A CONFIG write takes effect in cycle ``T``, the
 cycle after the later of its AW and W handshakes, or the cycle after the
-previous write's B handshake if that comes later.
+previous write's B handshake if that comes later. A WEIGHTS write takes
+effect at the same point of its own handshakes.
 
 * A packet whose first beat is accepted in a cycle up to and including ``T``
   does not see the write. One accepted in cycle ``T + 1`` or later opens it
@@ -341,9 +407,12 @@ Meeting requests
 
    "W1C write to STATUS and a new event of that flag", "the flag stays set (the event wins)"
    "CLR_COUNTERS and a counted event", "the counter reads 0 afterwards (the clear wins, the event is not counted)"
-   "CONFIG write while a set is pending", "checked as any write: a valid set that differs from ACTIVE replaces the pending set, a set equal to ACTIVE cancels it, a refused set keeps it"
+   "CONFIG write while a set is pending", "checked as any write: a valid set that differs from the newest epoch (weights included) replaces the pending set, a set equal to it cancels it, a refused set keeps it"
    "CONFIG write taking effect in the cycle a first beat is accepted", "the packet does not see the write; it opens the set that was pending before, if any, it already counts as a round of the epoch it carries, and the write is checked against the epoch it opens"
    "CONFIG write between a packet's first beat and its TLAST beat", "the packet keeps the epoch of its first beat, and the write applies from the next packet"
+   "WEIGHTS write in the cycle a first beat is accepted, or while a set is pending", "staged only; the packet and the pending set keep the weights they had, and a later CONFIG write takes the new ones in"
+   "WEIGHTS write and a CONFIG write in the same cycle", "the CONFIG write takes the weights staged before that cycle, and the new weights wait for the next CONFIG write"
+   "packet between a CONFIG write and a WEIGHTS write", "the packet opens the set of the CONFIG write, with the weights staged before that write, never half a set"
    "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
    "CONFIG write and the last record of a round of an older epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
    "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"

@@ -142,6 +142,8 @@ Tile array
    cfg_commit_layers, in, LAYER_W, layers of the commit region (0..34)
    cfg_final, in, 1, closed window (no open time boundary)
    cfg_time_edges, in, 1, phenomenological mode (time edges on)
+   cfg_basis, in, 1, "basis of the window (0 X, 1 Z)"
+   cfg_weights, in, CLASS_WEIGHTS_W, "the four class weights of the window's basis in class order NWSE, NESW, TIME, BOUNDARY, class ``c`` at bits ``3c + 2 : 3c``"
    cmd_valid, in, 1, phase command pulse
    cmd_code, in, CMD_W, LOAD / MERGE / ODD / GROW / PEEL
    load_valid, in, 1, one layer on the load bus
@@ -154,11 +156,11 @@ Tile array
    acc_tile, in, TILE_W, target tile
    acc_resp_valid, out, 1, response to a READ or READ_MARK (fixed latency ACC_LATENCY)
    acc_resp_word, out, WORD_W, target vertex-layer word as read
-   acc_resp_far_half, out, PORTS, far half of each edge (boundary ports: the boundary-half bit)
+   acc_resp_down_full, out, 1, "full bit of the target's down edge, the up bit of layer ``acc_layer - 1`` (0 for layer 0)"
    acc_resp_far_visited, out, PORTS, busy bit of the far vertex of each edge (0 for boundary/off)
    acc_resp_role_edge, out, PORTS, edge exists (role is not off)
    acc_resp_role_boundary, out, PORTS, edge ends on the boundary
-   min_mode, in, 1, DEFECT (unvisited commit-region defect) or BOUNDARY (unvisited vertex with a fully grown boundary edge)
+   min_mode, in, 1, DEFECT (unvisited commit-region defect) or BOUNDARY (unvisited vertex with a full boundary edge)
    min_valid, out, 1, a candidate exists (registered tree; updated every cycle)
    min_layer, out, LAYER_W, smallest candidate layer
    min_tile, out, TILE_W, its tile (ties on layer go to the lower tile)
@@ -183,6 +185,14 @@ per-tile load data (``load_defect`` and ``load_erasure``) only needs the same
 delay and runs through a plain pipeline. Each tile takes the erasure bits of
 its four spatial ports from the array data positions given in "Conventions
 fixed here", and a port outside the image reads zero.
+
+The weights reach the tiles in the tile frame. ``cfg_weights`` comes in the
+physical class order of the window's basis, and the Z graph's rotation swaps
+the two diagonals on the array, so for ``cfg_basis`` = 1 the array swaps
+classes 0 and 1 before the command tree. The swapped weights then travel the
+command tree with the other ``cfg_*`` fields and are registered at every
+level like them. The window manager changes ``cfg_*`` only between decodes,
+so no tile sees the weights change inside a phase.
 
 Every tile is the same netlist, so whatever depends on its position reaches
 it on pins. The decoder ``kuf_tile_decode`` works these out once per row and
@@ -308,9 +318,12 @@ concurrent twin runs in simulation (``make formal-sim``).
    "formal-cpl_lemmas, formal-cpl_lemmas_s1", "the completion lemmas, and the root low from cycle 7 of rest after LOAD and PEEL, links with no slice or one", k-induction (12 steps), "completion checker, and the array checker for every size (``a_load_peel_completion``)"
    "formal-cpl_grow, formal-cpl_odd and their _s1 tasks", "at rest in GROW and ODD no tile measure rises or exceeds its maximum, and one falls at least every second cycle until the array is still", k-induction (6 and 8 steps), completion checker
 
-On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. The GROW and
-ODD bounds of the specification follow from the proved tile measures by a
-sum over the nine tiles that was done by hand. The MERGE bound is argued
+On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. The ODD
+bound of the specification follows from the proved tile measures by a sum
+over the nine tiles that was done by hand. These proofs were made on the
+tile of release 1.0. The weighted tile's GROW stays inside each tile, so its
+bound needs no such sum, and none of its bounds has been proved yet. The
+MERGE bound is argued
 from the hop and scan counts of the specification together with
 ``tile_ack`` and ``tile_progress``, and is checked in simulation only
 (``a_bounded_completion``). Run times and results are in the test plan.
@@ -328,8 +341,8 @@ Tile
 ``kuf_tile`` has the size parameters ``LAYERS`` and ``TILES`` and no
 position parameter, so one netlist serves every position of the array. It
 takes the broadcast signals above after the command tree (``cfg_layers``,
-``cfg_commit_layers``, ``cfg_final``, ``cfg_time_edges``, ``cmd_*``,
-``load_valid``, ``load_layer``, its own ``load_defect`` bit,
+``cfg_commit_layers``, ``cfg_final``, ``cfg_time_edges``, ``cfg_weights``,
+``cmd_*``, ``load_valid``, ``load_layer``, its own ``load_defect`` bit,
 ``load_erasure[3:0]`` for its four spatial ports, ``acc_valid``, ``acc_op``,
 ``acc_layer``) and the ``min_mode`` bit, and its position pins from the
 decoder of the array.
@@ -364,6 +377,7 @@ slot select on the side of ``p`` are set.
 .. csv-table::
    :header: Port, Dir, Width, Meaning
 
+   cfg_weights, in, CLASS_WEIGHTS_W, "weight slot ``s`` at bits ``3s + 2 : 3s``, in the tile frame (already swapped for Z): slot 0 ports NW and SE, slot 1 ports NE and SW, slot 2 the time edges and the open time boundary, slot 3 every spatial port whose role is boundary"
    lo_req, out, 4, link out request per spatial port
    lo_data, out, 4*MSG_W, link out message per port
    lo_ack, in, 4, link out acknowledge
@@ -372,7 +386,7 @@ slot select on the side of ``p`` are set.
    li_ack, out, 4, link in acknowledge
    resp_valid, out, 1, this tile is the target of a READ/READ_MARK
    resp_word, out, WORD_W, target word (0 when not the target)
-   resp_far_half, out, PORTS, contribution to far halves (only the bit of the port facing the target)
+   resp_down_full, out, 1, "target's down full bit, the up bit of layer ``acc_layer - 1`` (0 for layer 0)"
    resp_far_visited, out, PORTS, contribution to far visited marks
    resp_role_edge, out, PORTS, target's edge-exists mask
    resp_role_boundary, out, PORTS, target's boundary mask
@@ -386,13 +400,23 @@ slot select on the side of ``p`` are set.
 
 The response signals are registered and zero when the tile contributes
 nothing, so the response tree is a plain OR. The spatial role bits of the
-target and its far boundary halves are static between LOAD and PEEL, so the
-tile forms them after the response register from its role pins and the
-registered word. The time-edge entries of
-``resp_far_half`` and ``resp_far_visited`` come from the target tile itself.
+target are static between LOAD and PEEL, so the tile forms them after the
+response register from its role pins. ``resp_word`` holds the target's own
+full bits, and ``resp_down_full`` and the time-edge entries of
+``resp_far_visited`` come from the target tile itself, so the engine gets
+every full bit of the vertex from one tile.
 
-Link message: layer, kind (ROOT, GROW, ODD), root and the sender's half of
-the edge. Four-phase handshake: the sender raises ``req`` with data stable,
+A link message is ``MSG_W`` (23) bits wide:
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+
+   "5:0", layer, layer of the sender and the receiver
+   6, kind, "ROOT 0 (MERGE), ODD 1 (ODD)"
+   "19:7", root, sender's root
+   "22:20", growth, "sender's ``g``"
+
+Four-phase handshake: the sender raises ``req`` with data stable,
 the receiver raises ``ack`` when it has taken the message, the sender drops
 ``req``, the receiver drops ``ack``. ``kuf_tile_link`` joins one direction of
 two ports through ``LINK_SLICES`` registered ``kuf_link_slice`` stages.
@@ -415,7 +439,9 @@ stage 1.
 
 ``make tile-area`` maps this one netlist with every position pin left as a
 free input and counts its cells less the 816 layer-store flops against the
-limit of 1,500. It reports 1,491 cells.
+limit of 1,500. It reported 1,491 cells for the tile of release 1.0, and the
+weighted tile, which adds a 3-bit add and a 4-bit compare to the update
+stage, has not been measured yet.
 
 .. csv-table::
    :header: Priority, Job, Taken when
@@ -436,16 +462,23 @@ link ports, both pushes and the token are idle.
    :header: Phase, Scan list, A processed vertex
    :widths: 10, 25, 65
 
-   MERGE, busy, "adopts root 0 over a fully grown boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT on its neighbour ports and time edges with its own half set, clears busy"
-   ODD, busy (loaded from parity by the command), "sends ODD on the same edges if its parity is set, clears busy"
-   GROW, parity and not busy, "grows every existing edge by one half, clears parity unless it is a root, sets busy"
+   MERGE, busy, "adopts root 0 over a full boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT with its root and ``g`` on every neighbour port and pushes them to its time neighbours, clears busy"
+   ODD, busy (loaded from parity by the command), "sends ODD on its full neighbour and time edges if its parity is set, clears busy"
+   GROW, parity and not busy, "raises ``g`` by one (held at 7), sets the full bit of every boundary port whose weight the new ``g`` reaches, clears parity unless it is a root, sets busy, sends nothing"
 
-A GROW receiver sets its own half of the edge and sets busy only if its
-parity is clear. An odd vertex that has not grown yet thus stays on the GROW
-list, and every odd vertex grows exactly once, which gives the synchronous
-rule of the specification. After GROW the busy list holds every odd vertex
-and every vertex that a GROW message reached, a superset of the vertices
-whose edges changed.
+A ROOT message or push is taken as follows. The receiver adds the message's
+``g`` to its own and compares the sum with the weight slot of the port. When
+the sum reaches the weight and the port's full bit is clear, it sets the bit
+and becomes busy. Across a full edge, old or new, it then compares roots
+and adopts a smaller one or becomes busy to answer a larger one. The down
+edge has no bit in the upper layer, so there a newly full edge only makes
+the vertex busy, and its own push down sets the up bit of the layer below.
+An ODD receiver sets its odd flag only across a full edge.
+
+Setting busy in GROW takes a vertex off the GROW list, so every odd vertex
+grows exactly once, which gives the synchronous rule of the specification.
+GROW writes only the vertex it scans, and after GROW the busy list is
+exactly the odd vertices of the step.
 
 Vertex IDs are ``1 + TILES * layer + r * SLOTS + slot``, the numbering of
 the conventions at full size. The tile adds ``TILES`` times the layer to
@@ -477,8 +510,7 @@ mode).
 
 ODD and PEEL commands must arrive with stage 1 empty, which holds after a
 quiet phase. The tile checker asserts this, the load and access exclusion
-and the root monotonicity of every layer. The message half bit is sent as 1
-and ignored by the receiver.
+and the root monotonicity of every layer.
 
 Window manager
 --------------
@@ -495,7 +527,8 @@ engine's accesses to the array during PEEL.
    release (to ingest), "rel_valid, rel_stream, rel_count", rounds freed after the last basis of a window has written back (pulse)
    buffer read, "br_valid, br_addr, br_ready, br_rdata_valid, br_rdata", loader reads (data one cycle after acceptance)
    write-back done (from buffer), "wb_done, wb_done_stream, wb_done_basis", the write-back of a window is complete
-   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical", combinational read of the epoch table
+   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_weights[ALL_WEIGHTS_W]", combinational read of the epoch table
+   window settings (to array), "cfg_distance, cfg_layers, cfg_commit_layers, cfg_final, cfg_time_edges, cfg_basis, cfg_weights[CLASS_WEIGHTS_W]", "held from LOAD to the end of PEEL; ``cfg_basis`` (1 bit) is the basis being decoded and ``cfg_weights`` its four class weights from ``epoch_weights`` (fields ``4 * basis`` to ``4 * basis + 3``) in class order, not swapped"
    epoch use (to csr), epoch_in_use[EPOCHS], "epochs carried by rounds that have had their notice and whose last record has not been sent, registered once after the sent pointers so that the register block sees a record sent in cycle ``t`` from cycle ``t + 3``"
    sent (from output), "sent_valid, sent_stream, sent_seq", "pulse in the cycle after the last beat of a round's last record left ``m_axis``"
    round timer, round_period (from csr), cycles per round for the stagger time base
@@ -710,10 +743,16 @@ Peeling engine
 
    "start, start_layers, start_commit_layers, done", one window
    "acc_valid, acc_op, acc_layer, acc_tile", requests (through the window manager)
-   "resp_valid, resp_word, resp_far_half, resp_far_visited, resp_role_edge, resp_role_boundary", responses from the array
+   "resp_valid, resp_word, resp_down_full, resp_far_visited, resp_role_edge, resp_role_boundary", responses from the array
    "min_mode, min_valid, min_layer, min_tile", min tree
    "edge_valid, edge_ready, edge_end, edge_layer, edge_tile, edge_port", corrections: the parent edge of a vertex (layer, tile, port as seen from that vertex); a beat with edge_end closes the window
    cluster, pulse per peeled cluster
+
+The engine takes the full bits of a vertex from its response: bits 20:16 of
+``resp_word`` for the four spatial ports and up, and ``resp_down_full`` for
+down. MERGE leaves both ends of a neighbour edge with the same bit, so the
+engine needs nothing from the neighbouring tiles beyond the far visited
+marks.
 
 The engine peels one cluster at a time. It waits until the min tree has
 settled, samples it in DEFECT mode, reads the sampled vertex and takes its
@@ -722,11 +761,11 @@ is its own root, which is the usual case, its read already serves as the
 root's read and the engine only sends a MARK. Otherwise the root ID is split
 into layer and tile and the root is read with READ_MARK. A boundary root makes
 entry 0 the virtual boundary, and the engine then appends one vertex per
-BOUNDARY-mode sample, each read with READ_MARK for its first fully grown
-boundary port, until the tree is empty. The BFS then expands the list in
-order, and the reverse pass walks it back down to entry 1. When a DEFECT
-sample finds nothing, the engine sends the end beat, which carries no edge,
-and pulses ``done`` in the cycle after the end beat is taken.
+BOUNDARY-mode sample, each read with READ_MARK for its first full boundary
+port, until the tree is empty. The BFS then expands the list in order, and
+the reverse pass walks it back down to entry 1. When a DEFECT sample finds
+nothing, the engine sends the end beat, which carries no edge, and pulses
+``done`` in the cycle after the end beat is taken.
 
 The tree is switched to BOUNDARY mode while the sampled vertex is read, and
 back to DEFECT mode as soon as the root turns out to be a vertex. A boundary
@@ -891,7 +930,7 @@ decode length with each window pulse.
    format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
    pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free, epoch_next", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is high while some ``epoch_in_use`` bit is low, and ``epoch_next`` is the first free entry after ``fmt_epoch`` in ring order, ``fmt_epoch`` itself last"
    open (from ingest), "epoch_open, packet_start", "pulses in the cycle a first beat is taken; ``epoch_open`` opens the pending set in entry ``epoch_next``"
-   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical", combinational read of one entry
+   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_weights[ALL_WEIGHTS_W]", "combinational read of one entry; weight of field ``f = 4 * basis + class`` at bits ``3f + 2 : 3f``"
    epoch use (from top), "epoch_in_use[EPOCHS]", "``ingest_epoch_use`` OR the window manager's ``epoch_in_use``"
    newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
    round timer, "round_period[AXIL_DATA_W]", "ROUND_PERIOD, with 0 given as 1"
@@ -901,8 +940,11 @@ decode length with each window pulse.
    frames, "observables[2*STREAMS], frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data[AXIL_DATA_W]", frame read port driven from FRAME_SEL
 
 ``newest_window`` was added to the original port list for the window
-manager's stagger counter. The epoch table holds four whole sets in the
-CONFIG layout, all at the reset set after reset, with epoch 0 the newest.
+manager's stagger counter. The epoch table holds four whole sets, each the
+CONFIG fields and 24 bits of weights (3 per field of WEIGHTS), all at the
+reset set after reset, with epoch 0 the newest. WEIGHTS is a plain staging
+register beside them, and a CONFIG write takes its value into the set it
+checks.
 
 The write address and the write data are each held in a one-entry register,
 so ``s_axil_awready`` and ``s_axil_wready`` are low only while their own
@@ -975,8 +1017,8 @@ Top level
 
 ``kuf_top`` has the ports of the interface document and one parameter,
 ``LINK_SLICES``, passed to the tile array. Every unit above is instantiated
-once and connected by the names on this page. Two connections are made at
-the top:
+once and connected by the names on this page. These connections are made
+at the top:
 
 * The peeling engine takes ``start_layers`` and ``start_commit_layers`` from
   the array's ``cfg_layers`` and ``cfg_commit_layers``, which the window
@@ -988,3 +1030,6 @@ the top:
   the window manager's ``epoch_in_use``.
 * ``scan_en`` goes straight to the tile array and from there to the test
   enable of every tile's clock gates.
+* The window manager's ``cfg_basis`` and ``cfg_weights`` reach the array on
+  nets of the same names, which the harness's bound probe reads at every
+  LOAD command.

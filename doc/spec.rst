@@ -3,10 +3,11 @@ Keelung-UF specification
 
 Keelung-UF decodes rotated surface-code syndromes with a distributed
 union-find decoder on an array of 18 x 8 vertex tiles. One array holds one
-decoding graph at a time. A window of syndrome rounds is loaded, clusters are
-grown and merged until every cluster is even or touches a boundary, a single
-peeling engine turns the grown clusters into corrections, and the older half
-of the window is committed to the stream's Pauli frame.
+decoding graph at a time. A window of syndrome rounds is loaded, clusters
+grow in integer steps over weighted edges and merge until every cluster is
+even or touches a boundary, a single peeling engine turns the grown clusters
+into corrections, and the older half of the window is committed to the
+stream's Pauli frame.
 
 The rules below fix every tie-break, so the reference model and the RTL agree
 bit for bit. What the ports and registers show is in the interface document.
@@ -79,6 +80,35 @@ The observable of a basis is the parity of its frame over the support. The
 flip of a committed round is the parity of that round's correction mask over
 the same support.
 
+Edge classes and weights
+------------------------
+
+Every edge has an integer weight from 1 to 7. An edge of a likely fault gets
+a small weight, so it becomes full after fewer growth steps. Weights are set
+per basis and edge class, eight in all, and travel with the rest of the
+configuration (the interface document gives the register). The classes are:
+
+.. csv-table::
+   :header: Class, Number, Edges
+
+   NWSE, 0, "neighbour edges between the stabilizers at physical plaquettes ``(i, j)`` and ``(i + 1, j + 1)``, along the north-west to south-east diagonal"
+   NESW, 1, "neighbour edges between physical plaquettes ``(i, j + 1)`` and ``(i + 1, j)``, along the other diagonal"
+   TIME, 2, "time edges, and the up edge of the newest layer of a non-final window to the open time boundary"
+   BOUNDARY, 3, "every spatial edge to the boundary, whatever its direction"
+
+A class is a physical orientation, so it means the same edges in both
+bases. The X graph lies on the array in its physical frame, where ports NW
+and SE carry class NWSE and ports NE and SW class NESW. The rotation of the
+Z graph turns one diagonal into the other, so in a Z window ports NW and SE
+carry class NESW and ports NE and SW class NWSE, and the array hands the
+tiles the two diagonal weights swapped.
+
+As an example, port SE of tile 8 at distance 3 joins array plaquettes
+(1, 1) and (2, 2). In the Z graph these are the Z stabilizers at physical
+plaquettes (1, 2) and (2, 1), on a north-east to south-west diagonal. With Z
+weights 1 for NWSE and 5 for NESW that edge weighs 5, and every Z window's
+tiles see 5 on ports NW and SE and 1 on ports NE and SW.
+
 Vertices and the vertex-layer word
 ----------------------------------
 
@@ -94,18 +124,35 @@ Every vertex-layer is one 24-bit word:
    :header: Bits, Field, Meaning
 
    12:0, root, "root ID of the vertex's cluster, only ever decreases during a decode"
-   18:13, half, "own half of each edge, port ``p`` at bit ``13 + p``"
-   19, defect, "detection event, toggled only by the peeling engine's own list"
-   20, parity, "at a root the cluster parity, elsewhere the odd flag of the cluster"
-   21, erasure, "the vertex has at least one erased spatial edge in this layer"
-   22, busy, "work pending in the current phase, the visited mark in PEEL"
-   23, bhalf, "far half of every boundary edge of the vertex"
+   15:13, growth, "``g``, the number of GROW phases in which the vertex was odd, saturating at 7"
+   20:16, full, "edge full, port ``p`` at bit ``16 + p`` for the spatial ports 0 to 3 and the up port 4"
+   21, defect, "detection event, toggled only by the peeling engine's own list"
+   22, parity, "at a root the cluster parity, elsewhere the odd flag of the cluster"
+   23, busy, "work pending in the current phase, the visited mark in PEEL"
 
-An edge is fully grown when both its halves are set. The far half of a
-neighbour edge is the neighbour's own half of the facing port, the far half
-of a time edge is the adjacent layer's own half of the opposite time port,
-and the far half of a boundary edge is ``bhalf``. All boundary edges of one
-vertex share ``bhalf``.
+The up bit stands for the time edge to the next newer layer, or for the open
+time boundary on the newest layer of a non-final window. The down edge of
+layer ``l`` has no bit of its own and is the up bit of layer ``l - 1``. A
+neighbour edge keeps a full bit at both ends, and a boundary edge one at its
+vertex. Off ports have no edge, and their full bits stay 0.
+
+An edge of weight ``w`` is full when it is erased, or when the growth of its
+ends reaches the weight:
+
+* an edge between vertex-layers ``u`` and ``v`` (a neighbour or time edge)
+  when ``g(u) + g(v) >= w``,
+* a boundary edge of ``v`` (a spatial boundary edge or the open time
+  boundary) when ``g(v) >= w``, because the boundary never grows.
+
+Time edges are never erased, and an erased edge is full whatever its weight.
+A vertex always grows all its edges together, so ``g`` is its share of every
+one of them. Stopping ``g`` at 7 loses nothing, because no weight is above 7
+and every edge of a vertex with ``g = 7`` is therefore full already.
+
+With every weight 2 the decoder is the unweighted decoder of release 1.0,
+with the same corrections, records and counters. An edge of weight 2 is full
+after one growth at each end or two at one end, which is exactly when
+release 1.0 had set both of its halves.
 
 Edges of a vertex are examined in the fixed edge order, which is increasing
 neighbour ID and then increasing port index: the boundary ports in port
@@ -146,29 +193,43 @@ tiles to idle and clears the busy column before the configuration changes.
 LOAD
 ~~~~
 
-For every vertex, LOAD sets ``root`` to the vertex's own ID, ``parity`` and
-``defect`` to the detection event, ``erasure`` when any of its spatial edges
-is erased, ``busy = erasure``, the own half of every erased spatial edge,
-and ``bhalf`` when an erased edge is a boundary edge. Every other bit is
-cleared. An erased neighbour edge is set from both ends, so it is fully grown
-after LOAD. Time edges are never erased. The erasure flags of layer ``l``
+For every vertex, LOAD sets ``root`` to the vertex's own ID, ``g`` to 0,
+``parity`` and ``defect`` to the detection event, and the full bit of every
+erased spatial edge, boundary edges included. An erased neighbour edge is set
+from both ends, so it is full after LOAD whatever its weight. ``busy`` is set
+when any spatial edge of the vertex is erased, and every other bit is
+cleared, the up bit included. The erasure flags of layer ``l``
 come from round ``first + l``. In the Z basis they are rotated like the data
 qubits.
 
 MERGE
 ~~~~~
 
-After MERGE every vertex's root is the smallest ID of its connected
-component over fully grown edges, and 0 when the component holds a fully
-grown boundary edge (an edge to the boundary is fully grown when the
-vertex's own half and its ``bhalf`` are set). The parity bit of every root
-with a non-zero ID is the XOR of the defects of its cluster, every other
-parity bit is 0, and every busy bit is 0.
+MERGE joins clusters across full edges and on the way finds the edges that
+the last GROW made full. After MERGE every full bit equals the edge rule for
+the current growth counts, so both ends of a neighbour edge agree. Every vertex's root is
+the smallest ID of its connected component over full edges, and 0 when the
+component holds a full boundary edge. The parity bit of every root with a
+non-zero ID is the XOR of the defects of its cluster, every other parity bit
+is 0, and every busy bit is 0.
 
-The tiles reach this by local minimum propagation. A vertex that adopts a
-smaller root while holding parity 1 keeps the bit as a pending token. Tokens
-are reported with the vertex's current root, the window manager toggles the
-parity of that root through the access bus, and a toggle that lands on a
+The tiles reach this by local minimum propagation. A busy vertex sends its
+root and ``g`` on every neighbour port and pushes them to its time
+neighbours. The receiver works out the edge rule from its own ``g``, the
+sender's ``g`` and the weight of the edge. When the rule holds while its full
+bit is still clear, the edge has just become full, and the receiver sets the
+bit and becomes busy, so that it answers and the sender sets its own bit from
+the same sum. A time edge keeps its one bit in the lower layer, so an upper
+layer that finds the edge newly full becomes busy, and its push down makes
+the lower layer set the bit. Roots are compared only across full edges. A
+receiver adopts a smaller root and becomes busy, and one whose own root is
+smaller becomes busy to answer. No ``g`` changes during MERGE, so both ends
+of an edge reach the same answer in any order of messages.
+
+A vertex that adopts a smaller root while holding parity 1 keeps the bit as
+a pending token. Tokens are reported with the vertex's current root, the
+window manager toggles the parity of that root through the access bus, and a
+toggle that lands on a
 vertex that has lost its root role in the meantime becomes a pending token
 again. Tokens for root 0 are dropped. Roots only decrease, so every token
 chain ends.
@@ -176,33 +237,39 @@ chain ends.
 ODD
 ~~~
 
-A cluster is odd when its root ID is not 0 and its parity is 1. After ODD
-the parity bit of every vertex of an odd cluster is 1 (the odd flag), every
-other parity bit is 0 and every busy bit is 0. When no cluster is odd,
-growth ends and the decode moves to PEEL.
+A cluster is odd when its root ID is not 0 and its parity is 1. The odd
+flag spreads over full edges only. After ODD the parity bit of every vertex
+of an odd cluster is 1 (the odd flag), every other parity bit is 0 and every
+busy bit is 0. When no cluster is odd, growth ends and the decode moves to
+PEEL.
 
 GROW
 ~~~~
 
-Every vertex of an odd cluster grows each existing edge by one half, using
-the state at the start of the step. With ``odd_v`` the odd flag of vertex
-``v``:
+Every vertex of an odd cluster grows once, from the state at the start of
+the step. With ``odd_v`` the odd flag of vertex ``v`` and ``w`` the weight of
+each boundary edge of ``v``:
 
-* for a neighbour or time edge ``(u, v)``,
-  ``h_v' = h_v | (odd_u & h_u) | odd_v``,
-* for every boundary edge ``e`` of ``v``, ``h_e' = h_e | odd_v``,
-* and ``bhalf_v' = bhalf_v | OR over e of (odd_v & h_e)``.
+* ``g_v' = min(g_v + odd_v, 7)``,
+* the full bit of a boundary edge of ``v`` is set when ``g_v' >= w``,
+* ``busy_v' = odd_v``.
 
-After GROW the parity bit is 1 only at the roots of odd clusters. The busy
-bits after GROW are the tiles' own work list for the MERGE that follows and
-are not part of the specified state. They must mark enough vertices for that
-MERGE to reach the components above. The tile's rule for them is given with
-the tile in the unit interfaces, and the tile models check it. The growth-step
-count of a window is the number of GROW phases.
+No other full bit changes in GROW. A neighbour or time edge that the new
+growth counts make full is found by the MERGE that follows, which starts
+from the vertices that grew. After GROW the parity bit is 1 only at the
+roots of odd clusters. The growth-step count of a window is the number of
+GROW phases.
 
-For example two defects three qubits apart in one row of a 2D layer each
-grow one half in the first step, the facing halves meet in the second, and
-MERGE then joins them into one even cluster after two growth steps.
+As an example, take a code-capacity X window with weights 5 on both
+diagonals and 7 on the boundary, and two defects joined by one diagonal
+edge. Both defects grow to ``g`` = 1, 2 and 3 in the first three steps. The
+sum 6 then reaches the weight 5, while no other edge of either defect is
+full, so MERGE joins them into one even cluster and growth ends after three
+steps. An isolated pair one edge apart needs ``ceil(w / 2)`` steps, one with
+every weight 2.
+
+Weights decide only when an edge becomes full. Roots, the edge order,
+peeling and commit keep every tie-break of the unweighted decoder.
 
 Completion
 ----------
@@ -227,15 +294,22 @@ Once the inputs of the array rest (no command, load beat or access, and every
 token taken in the cycle it is offered), the completion root falls within a
 bound that depends on the phase the last command set. We count cycles of rest
 from 0 in the cycle after the last input, and from the bound on the root is
-low. On the 3 x 3 x 4 array the bounds are:
+low.
+
+The figures below were proved or argued on the 3 x 3 x 4 array with the tile
+of release 1.0, which grew edges by halves and sent GROW messages. The
+weighted tile sends nothing in GROW and sends its root and ``g`` on every
+neighbour port in MERGE, so the GROW and MERGE figures are left out until
+they have been worked out again, and the LOAD, PEEL and ODD figures are those
+of release 1.0 until the proofs have been run on the weighted tile.
 
 .. csv-table::
    :header: Last command, No slices, One slice per link, Basis
 
-   "LOAD, PEEL", 7, 7, proved on the whole array
-   GROW, "1,273", "3,433", "tile measures proved on the whole array, their sum by hand"
-   ODD, "2,137", "5,737", "tile measures proved on the whole array, their sum by hand"
-   MERGE, "49,116", "62,940", "argument below, simulation only"
+   "LOAD, PEEL", 7, 7, "proved on the whole array (release 1.0)"
+   ODD, "2,137", "5,737", "tile measures proved on the whole array (release 1.0), their sum by hand"
+   GROW, not yet proved, not yet proved, "tile measures, no messages (below)"
+   MERGE, not yet worked out, not yet worked out, "argument below, simulation only"
 
 The proofs (``make formal-completion``) read the whole array with its
 command, completion and token trees and its links, at any legal distance and
@@ -250,29 +324,37 @@ The job of the last input reaches the tiles ``CMD_DEPTH`` cycles later and
 passes the tile pipeline, and the root is low from cycle 7 of rest. A witness
 shows the root still high in cycle 6.
 
-For GROW and ODD each tile keeps a measure of the work it still holds. Every
-vertex with work left weighs 12 (32 with one slice). In GROW that is a vertex
-with parity and without busy, in ODD a busy vertex and also a vertex without
-parity, which may still receive the odd flag. To that come the messages the
-tile has in flight, counted down through their handshake states, its time
-pushes and the scan it has picked or holds in stage 1. A message that a
-neighbour has taken stays with its sender until the handshake closes, so
-nothing a neighbour does raises a tile's measure. The proofs show that at
-rest no tile measure rises, that each stays within its maximum ``M`` (70 for
-GROW and 118 for ODD, 190 and 318 with one slice), that some tile measure
-falls at least every second cycle until the array is still (no message, job,
-token or work left), that a still array stays still, and that the root is
-low 5 cycles later. From cycle 4 of rest on, every second cycle lowers the
-sum of the nine measures, so the bound is ``4 + 2 (9 M + 2) + 5``. This sum
-is the one step taken by hand. The solvers did not get through additions
-over the nine tiles, not even the bare fact that a sum of smaller terms is
-smaller, so no proved property adds the measures. The simulation twin
-asserts the bound itself.
+In ODD each tile keeps a measure of the work it still holds. Every vertex
+with work left weighs 12 (32 with one slice), which is a busy vertex and also
+a vertex without parity, since it may still receive the odd flag. To that
+come the messages the tile has in flight, counted down through their
+handshake states, its time pushes and the scan it has picked or holds in
+stage 1. A message that a neighbour has taken stays with its sender until the
+handshake closes, so nothing a neighbour does raises a tile's measure. The
+proofs show that at rest no tile measure rises, that each stays within its
+maximum ``M`` (118, or 318 with one slice), that some tile measure falls at
+least every second cycle until the array is still (no message, job, token or
+work left), that a still array stays still, and that the root is low 5
+cycles later. From cycle 4 of rest on, every second cycle lowers the sum of
+the nine measures, so the bound is ``4 + 2 (9 M + 2) + 5``. This sum is the
+one step taken by hand. The solvers did not get through additions over the
+nine tiles, not even the bare fact that a sum of smaller terms is smaller, so
+no proved property adds the measures. The simulation twin asserts the bound
+itself.
+
+GROW no longer involves the neighbours. A GROW scan takes one vertex off its
+tile's list (parity set, busy clear), raises its ``g``, sets its boundary
+full bits and its busy bit, and writes nothing outside the tile, and there is
+no message, push or token in GROW. A tile's measure is then its own list and
+the job in its stage 1. Nothing another tile does can raise it, and every
+scan lowers it. The tiles therefore finish independently, the array is still
+once the slowest tile is, and the GROW bound follows from one tile's measure
+and the tree depths, with no sum over the tiles.
 
 For MERGE no bound is proved. A vertex that receives a larger root over a
-fully grown edge turns busy to answer it with no root falling, so a measure
-has to charge the answer to a later root decrease. With roots up to 36,
-every such measure we could find gives a bound at least as loose as the
+full edge turns busy to answer it with no root falling, so a measure has to
+charge the answer to a later root decrease. With roots up to 36, every such
+measure we could find for release 1.0 gave a bound at least as loose as the
 argument below, so MERGE keeps the argued bound
 
 ``B = (2P + 2)(Q + D) + D + C``
@@ -283,40 +365,44 @@ wait for the token tree and ``C`` the depth of the completion tree. With
 ``L`` layers, ``s`` retiming slices per link and the tree shape of the array:
 
 .. csv-table::
-   :header: Term, Rule, 3 x 3 x 4, 18 x 8 x 34
+   :header: Term, Rule
 
-   ``P``, "``TILES * L - 1``", 35, "4,895"
-   ``A``, "while the inputs rest, a tile acknowledges a request within ``A = 8`` cycles", 8, 8
-   ``S``, "while nothing arrives, an active tile takes its next scan within ``S = A + 4s + 6`` cycles", 14, 14
-   ``Q``, "``3 L^2 S``", 672, "48,552"
-   ``D``, "``LEVELS + 2 * NODES``", 10, 102
-   ``C``, "``CPL_DEPTH`` (``LEVELS``)", 2, 4
-   ``B``, "``(2P + 2)(Q + D) + D + C``", "49,116", "476,420,074"
+   ``P``, "``TILES * L - 1``"
+   ``A``, "while the inputs rest, a tile acknowledges a request within ``A`` cycles (``formal-tile_ack``)"
+   ``S``, "while nothing arrives, an active tile takes its next scan within ``S`` cycles (``formal-tile_progress``)"
+   ``Q``, "``3 L^2 S``"
+   ``D``, "``LEVELS + 2 * NODES``"
+   ``C``, "``CPL_DEPTH`` (``LEVELS``)"
+   ``B``, "``(2P + 2)(Q + D) + D + C``"
 
-The values are for links without slices. With one slice ``B`` is 62,940 at
-3 x 3 x 4 and with three 90,588.
+``P`` is 35 on the 3 x 3 x 4 array and 4,895 on the full 18 x 8 x 34 array,
+``D`` 10 and 102, and ``C`` 2 and 4. ``A`` and ``S``, and with them ``Q``
+and ``B``, wait for the proofs on the weighted tile.
 
 We count hops as follows. In MERGE the smallest ID of a component sits on
 its own vertex from the start. The first message of the phase reaches that
 vertex after at most ``P`` hops, the vertex answers every larger root it
 receives, and its ID then reaches every other vertex after at most ``P``
-more hops. Two further hops carry the last messages with a larger root and
-their answers. A hop costs at most ``Q + D``. While nothing arrives, a tile
-makes at most ``3 L^2`` scans, because each of its ``L`` vertices scans once
-for its own work, once for every smaller root it adopts from the other layers
-(at most ``L - 1``), and once for every larger root it answers (at most
-``L - 1`` from each time neighbour). Each scan starts within ``S`` cycles,
-and ``S`` holds the acknowledge of the neighbour (``A``), the extra latency of
-the slices in both directions and the pipeline. A token report can wait ``D``
-cycles for a free token-tree node. After the last tile is quiet the token
-tree empties within ``D`` cycles and the completion tree within ``C``. ``A``
-and ``S`` at ``s = 0`` are proved on one tile at any position, and the hop
-and scan counts are this argument.
+more hops. A root crosses an edge that has just become full in the hop that
+finds it full, so the new edges add no hop. Two further hops carry the last
+messages with a larger root, or the answers that set the full bit at the
+second end of a new edge, and their answers. A hop costs at most ``Q + D``.
+While nothing arrives, a tile makes at most ``3 L^2`` scans, because each of
+its ``L`` vertices scans once for its own work, once for every smaller root
+it adopts from the other layers (at most ``L - 1``), once for every larger
+root it answers (at most ``L - 1`` from each time neighbour), and once for
+each of its two time edges that it finds newly full. Each scan starts within
+``S`` cycles, and ``S`` holds the acknowledge of the neighbour (``A``), the
+extra latency of the slices in both directions and the pipeline. A token
+report can wait ``D`` cycles for a free token-tree node. After the last tile
+is quiet the token tree empties within ``D`` cycles and the completion tree
+within ``C``. ``A`` and ``S`` at ``s = 0`` are proved on one tile at any
+position, and the hop and scan counts are this argument.
 
 Links with more than one slice are covered by none of the proofs, and the
-full-size array by the argument only. The bounds are far above what decodes
-take. The longest activity after the last input seen in random decodes on
-3 x 3 x 4 was 73 cycles without slices and 100 with three
+full-size array by the argument only. On release 1.0 the bounds were far
+above what decodes took: the longest activity after the last input seen in
+random decodes on 3 x 3 x 4 was 73 cycles without slices and 100 with three
 (``make formal-sim``).
 
 Peeling
@@ -330,9 +416,9 @@ layers below the window's commit count ``C``.
 2. Read its root. If the root is a vertex, the BFS list starts with that
    vertex, marked visited. If the root is the boundary, the list starts with
    the virtual boundary vertex, whose children are every unvisited vertex
-   with a fully grown boundary edge, in increasing ID, each with the first
+   with a full boundary edge, in increasing ID, each with the first
    such edge in port order as its parent edge.
-3. Each listed vertex in turn examines its fully grown edges in the fixed
+3. Each listed vertex in turn examines its full edges in the fixed
    edge order and appends every unvisited neighbour, marking it visited, with
    that edge as the neighbour's parent edge.
 4. The reverse pass walks the list from the end to the second entry. Every
@@ -398,9 +484,10 @@ window and keeps its own due slot.
 
 A window's extent and finality are fixed when it becomes ready, and a later
 end mark (see Input) never changes a ready window. Its mode (window size,
-basis, noise model, output format, distance, erasure) is the epoch of its
-first round (see Configuration). An epoch never changes while a round carries
-it, so the mode does not depend on when the window becomes ready.
+basis, noise model, output format, distance, erasure, edge weights) is the
+epoch of its first round (see Configuration). An epoch never changes while a
+round carries it, so the mode does not depend on when the window becomes
+ready.
 
 A window becomes ready only when the one before it has committed, which
 depends on decode time and output backpressure. The only input whose effect
@@ -481,24 +568,28 @@ open run. A dropped round takes no sequence number.
 Configuration
 -------------
 
-A set written to CONFIG is checked first and refused with BAD_CONFIG when
-the distance is even or outside 3..17, the window is odd or outside 2..34,
-the basis field is 3, or more than one stream is configured above distance
-9. A refused set changes nothing, and a pending set stays pending.
+A set is the fields written to CONFIG together with the eight edge weights
+staged in WEIGHTS, which the CONFIG write takes in, so a set always applies
+whole. It is checked first and refused with BAD_CONFIG when the distance is
+even or outside 3..17, the window is odd or outside 2..34, the basis field is
+3, more than one stream is configured above distance 9, or a staged weight
+is out of range (see WEIGHTS in the interface document). A refused set
+changes nothing, and a pending set stays pending.
 
-Every valid set is compared with the newest epoch. A set equal to it
-cancels the pending set and opens nothing. Any other valid set becomes the
-pending set and replaces an earlier one. The table holds four epochs, and a
-round carries the epoch that is current when its first beat is accepted.
+Every valid set is compared with the newest epoch, weights included. A set
+equal to it cancels the pending set and opens nothing. Any other valid set
+becomes the pending set and replaces an earlier one. The table holds four
+epochs, and a round carries the epoch that is current when its first beat is
+accepted.
 
-A pending set that changes no format field opens a new epoch at the next
-packet whose first beat is accepted, on any stream. A write that takes
-effect in the cycle that first beat is accepted is not seen by that packet
-and waits for the next one.
+A pending set that changes no format field (the edge weights are not one)
+opens a new epoch at the next packet whose first beat is accepted, on any
+stream. A write that takes effect in the cycle that first beat is accepted is
+not seen by that packet and waits for the next one.
 
 A pending set that changes a format field (distance, erasure, streams)
-waits whole, including its window size, basis, noise model and output
-format. It opens a new epoch at ingest at the first packet after every
+waits whole, including its window size, basis, noise model, output format
+and edge weights. It opens a new epoch at ingest at the first packet after every
 stream's last round was final, and that packet is framed with the new
 format. Here a stream's last round is its last packet that was accepted,
 dropped for overflow, or dropped for framing with the final mark, and a
@@ -531,7 +622,7 @@ Errors
    no free slot, "round dropped whole, reference kept", OVERFLOW, DROP_OVF
    wrong packet length, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
    stream not below the configured count, "packet dropped whole, reference kept", FRAMING, DROP_FRAME
-   invalid configuration, "set refused, nothing changes", BAD_CONFIG, none
+   "invalid configuration or staged weight", "set refused, nothing changes", BAD_CONFIG, none
    every epoch in use, "set refused, nothing changes", EPOCH_FULL, none
 
 A dropped packet with the final mark also clears the reference and ends the
@@ -547,8 +638,8 @@ phase, the stagger values, the sticky flags, the interrupt mask and the valid
 bits of the references, frames and observables, so they read as zero. The
 buffered rounds are forgotten and the window in progress is abandoned. The
 configuration returns to one epoch with distance 17, window 34, basis both,
-phenomenological, erasure off, one stream and full-mask output, with no set
-pending and ``ROUND_PERIOD`` 575.
+phenomenological, erasure off, one stream, full-mask output and every edge
+weight 2, with no set pending and ``ROUND_PERIOD`` 575.
 
 While reset is asserted no ready or valid output is high, so no port accepts
 or offers a transfer, and ``irq`` is low. A transfer offered in the first
