@@ -123,7 +123,9 @@ module kuf_tile_checker #(
   else $error("tile: root taken over port %0d, which is not full", r1_port_reg);
 
   // The copies of the top layer's up full bit and, during PEEL, of its
-  // visited mark match the store once a LOAD has written the top layer
+  // visited mark match the store once a LOAD has written the top layer. In
+  // the first cycle of a new window length top_loaded still holds the old
+  // window's value, so that cycle is left out.
   wire [`KUF_LAYER_W-1:0] top = cfg_layers - 1'b1;
   logic top_loaded;
   logic peeling;
@@ -146,14 +148,15 @@ module kuf_tile_checker #(
 
   a_open_full_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      top_loaded && cfg_layers != '0 && cfg_layers <= LAYERS |->
+      top_loaded && cfg_layers == layers_before && cfg_layers != '0 && cfg_layers <= LAYERS |->
       open_full_reg == store_flat[top*`KUF_WORD_W+UP_FULL])
   else $error("tile: open boundary copy %0d, top layer %0d holds %0d", open_full_reg, top,
               store_flat[top*`KUF_WORD_W+UP_FULL]);
 
   a_open_visited_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      top_loaded && peeling && cfg_layers != '0 && cfg_layers <= LAYERS |->
+      top_loaded && peeling && cfg_layers == layers_before && cfg_layers != '0 &&
+      cfg_layers <= LAYERS |->
       open_visited_reg == store_flat[top*`KUF_WORD_W+`KUF_W_BUSY])
   else $error("tile: visited copy %0d, top layer %0d holds %0d", open_visited_reg, top,
               store_flat[top*`KUF_WORD_W+`KUF_W_BUSY]);
