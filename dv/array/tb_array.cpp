@@ -168,7 +168,7 @@ class Bench {
       if (!compare(model, "ODD")) return false;
       model.grow();
       if (!phase(CMD_GROW)) return false;
-      if (!compare(model, "GROW", true)) return false;
+      if (!compare(model, "GROW")) return false;
       ++steps;
     }
     if (!skip_peel_) {
@@ -186,7 +186,6 @@ class Bench {
   }
 
   int growth_steps() const { return growth_steps_; }
-  long known_busy() const { return known_busy_; }
   long peel_edges() const { return peel_edges_; }
   uint64_t cycle() const { return cycle_; }
 
@@ -227,6 +226,10 @@ class Bench {
     top_->cfg_commit_layers = spec.commit_layers;
     top_->cfg_final = spec.final;
     top_->cfg_time_edges = !spec.code_capacity;
+    top_->cfg_basis = spec.basis == kuf::Basis::Z;
+    uint32_t weights = 0;
+    for (int c = 0; c < kuf::kClasses; ++c) weights |= static_cast<uint32_t>(spec.weights[c]) << (3 * c);
+    top_->cfg_weights = weights;
   }
 
   bool load(const kuf::WindowSpec& spec, bool tight) {
@@ -324,11 +327,17 @@ class Bench {
 
   struct Response {
     uint32_t word;
-    uint32_t far_half;
+    uint32_t down_full;
     uint32_t far_visited;
     uint32_t role_edge;
     uint32_t role_boundary;
   };
+
+  // Full bit of a port as the peeling engine reads it
+  static bool response_full(const Response& r, int port) {
+    if (port == kuf::kPortDown) return r.down_full != 0;
+    return ((r.word >> (kuf::kWordFullLsb + port)) & 1) != 0;
+  }
 
   // One access at a time, waiting for its response or for its mark to land
   bool single_access(int op, int layer, int tile, Response* out);
@@ -366,7 +375,7 @@ class Bench {
                static_cast<unsigned long long>(latency), ACC_LATENCY);
           return false;
         }
-        out.push_back({top_->acc_resp_word, top_->acc_resp_far_half, top_->acc_resp_far_visited,
+        out.push_back({top_->acc_resp_word, top_->acc_resp_down_full, top_->acc_resp_far_visited,
                        top_->acc_resp_role_edge, top_->acc_resp_role_boundary});
       }
       if (steps > total + 4 * static_cast<uint64_t>(ACC_LATENCY) + 16) {
@@ -379,14 +388,6 @@ class Bench {
 
   uint32_t model_word(const kuf::WindowDecoder& model, int layer, int tile) const {
     return model.word(layer, tile);
-  }
-
-  void note_busy(int layer, int tile, const char* what, uint32_t want, uint32_t got) {
-    if (what[0] == 'b') ++(got ? busy_extra_ : busy_missing_);
-    if (known_busy_++ == 0) {
-      std::printf("KNOWN [%s] GROW: %s of layer %d tile %d is %x, the specification gives %x\n",
-                  name_.c_str(), what, layer, tile, got, want);
-    }
   }
 
   // Roots with parity 1 anywhere in the store, loaded layers or not
@@ -414,30 +415,26 @@ class Bench {
   // Expected access response of one vertex-layer
   Response expected(const kuf::WindowDecoder& model, int layer, int tile) const {
     Response r{array_word(model_word(model, layer, tile)), 0, 0, 0, 0};
+    // The up bit of the layer below, whatever the role of the down port
+    if (layer > 0) r.down_full = (model_word(model, layer - 1, tile) >> (kuf::kWordFullLsb + kuf::kPortUp)) & 1u;
     for (int port = 0; port < kuf::kPorts; ++port) {
       const kuf::Role role = model.role(layer, tile, port);
       if (role == kuf::kRoleOff) continue;
       r.role_edge |= 1u << port;
       if (role == kuf::kRoleBoundary) {
         r.role_boundary |= 1u << port;
-        r.far_half |= ((model.word(layer, tile) >> kuf::kWordBhalf) & 1u) << port;
         continue;
       }
       const int id = model.neighbour_id(layer, tile, port) - 1;
       const int far_layer = id / kuf::kTiles;
       const int far_tile = id % kuf::kTiles;
-      const int far_port = port < kuf::kLinks ? 3 - port
-                                              : (port == kuf::kPortUp ? kuf::kPortDown
-                                                                      : kuf::kPortUp);
       const uint32_t far = model_word(model, far_layer, far_tile);
-      r.far_half |= ((far >> (kuf::kWordHalfLsb + far_port)) & 1u) << port;
       r.far_visited |= ((far >> kuf::kWordBusy) & 1u) << port;
     }
     return r;
   }
 
-  bool compare(const kuf::WindowDecoder& model, const char* phase_name,
-               bool after_grow = false) {
+  bool compare(const kuf::WindowDecoder& model, const char* phase_name) {
     std::vector<std::pair<int, int>> targets;
     for (int l = 0; l < model.spec().layers; ++l) {
       for (int t = 0; t < kuf::kTiles; ++t) {
@@ -452,33 +449,21 @@ class Bench {
     for (size_t i = 0; i < targets.size(); ++i) {
       const int l = targets[i].first;
       const int t = targets[i].second;
-      Response want = expected(model, l, t);
+      const Response want = expected(model, l, t);
       const Response& got = seen[i];
-      if (after_grow) {
-        // Known issue: busy after GROW is checked apart from the other fields
-        const uint32_t busy_bit = 1u << kuf::kWordBusy;
-        if (got.word != want.word && (got.word & ~busy_bit) == (want.word & ~busy_bit)) {
-          note_busy(l, t, "busy", want.word >> kuf::kWordBusy & 1, got.word >> kuf::kWordBusy & 1);
-          want.word = got.word;
-        }
-        if (got.far_visited != want.far_visited) {
-          note_busy(l, t, "far visited", want.far_visited, got.far_visited);
-          want.far_visited = got.far_visited;
-        }
-      }
       if (got.word != want.word) {
         ok = false;
         fail("%s: word layer %d tile %d (array tile %d)\n    expected %s\n    seen     %s",
              phase_name, l, t, array_tile(t),
              kuf::word_to_string(want.word).c_str(), kuf::word_to_string(got.word).c_str());
       }
-      if (got.far_half != want.far_half || got.far_visited != want.far_visited ||
+      if (got.down_full != want.down_full || got.far_visited != want.far_visited ||
           got.role_edge != want.role_edge || got.role_boundary != want.role_boundary) {
         ok = false;
-        fail("%s: edges layer %d tile %d expected far half %02x visited %02x edge %02x "
-             "boundary %02x, seen %02x %02x %02x %02x",
-             phase_name, l, t, want.far_half, want.far_visited, want.role_edge,
-             want.role_boundary, got.far_half, got.far_visited, got.role_edge,
+        fail("%s: edges layer %d tile %d expected down full %d visited %02x edge %02x "
+             "boundary %02x, seen %d %02x %02x %02x",
+             phase_name, l, t, want.down_full, want.far_visited, want.role_edge,
+             want.role_boundary, got.down_full, got.far_visited, got.role_edge,
              got.role_boundary);
       }
     }
@@ -533,13 +518,6 @@ class Bench {
   bool failed_ = false;
   int reports_ = 0;
   int growth_steps_ = 0;
-  long known_busy_ = 0;
-
- public:
-  long busy_missing_ = 0;
-  long busy_extra_ = 0;
-
- private:
   long peel_edges_ = 0;
   bool end_odd_ = false;
   int layers_ = 0;
@@ -565,7 +543,7 @@ bool Bench::single_access(int op, int layer, int tile, Response* out) {
     return false;
   }
   if (out) {
-    *out = {top_->acc_resp_word, top_->acc_resp_far_half, top_->acc_resp_far_visited,
+    *out = {top_->acc_resp_word, top_->acc_resp_down_full, top_->acc_resp_far_visited,
             top_->acc_resp_role_edge, top_->acc_resp_role_boundary};
   }
   step();
@@ -621,8 +599,7 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
         if (!single_access(ACC_READ_MARK, child_layer, child_tile, &r)) return false;
         int port = -1;
         for (int p = 0; p < kuf::kPorts && port < 0; ++p) {
-          const bool grown = ((r.role_boundary >> p) & 1) &&
-                             ((r.word >> (kuf::kWordHalfLsb + p)) & 1) && ((r.far_half >> p) & 1);
+          const bool grown = ((r.role_boundary >> p) & 1) && response_full(r, p);
           if (grown) port = p;
         }
         if (port < 0) {
@@ -653,8 +630,7 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
         if (((r.role_edge >> p) & 1) && !((r.role_boundary >> p) & 1)) order.push_back(p);
       }
       for (int p : order) {
-        const bool grown = ((r.role_edge >> p) & 1) &&
-                           ((r.word >> (kuf::kWordHalfLsb + p)) & 1) && ((r.far_half >> p) & 1);
+        const bool grown = ((r.role_edge >> p) & 1) && response_full(r, p);
         if (!grown || ((r.role_boundary >> p) & 1) || ((r.far_visited >> p) & 1)) continue;
         int child_layer = list[k].layer;
         int child_tile = list[k].tile;
@@ -814,11 +790,42 @@ std::vector<Case> directed_cases() {
     cases.push_back({"lone boundary d" + std::to_string(distance), spec});
   }
 
-  // Lone defect on the newest layer of an open window (time boundary)
+  // Lone defect on the newest layer of an open window (time boundary), then
+  // with every weight 1 and every weight 7
   {
     kuf::WindowSpec spec = empty_window(5, 3, 1, false, false);
     spec.defects[2].set(kuf::Geometry(5).tile_of_index(5));
     cases.push_back({"open time boundary d5", spec});
+    for (int weight : {1, 7}) {
+      spec.weights = {weight, weight, weight, weight};
+      cases.push_back({"open time boundary d5 every weight " + std::to_string(weight), spec});
+    }
+  }
+
+  // Unequal diagonals in each basis: a pair across an NW-SE port on layer 0
+  // and one across an NE-SW port on layer 1 grow at different rates, so a
+  // weight slot swapped the wrong way changes the growth steps
+  {
+    const kuf::Geometry g(5);
+    kuf::WindowSpec spec = empty_window(5, 2, 2, true, true);
+    const int first = g.tile_of_index(4);
+    for (int layer = 0; layer < 2; ++layer) {
+      const int port = layer == 0 ? kuf::kPortSE : kuf::kPortSW;
+      for (int i = 0; i < g.code_tiles(); ++i) {
+        const int t = g.tile_of_index((i + (layer == 0 ? 0 : 3)) % g.code_tiles());
+        if (t != first && g.role(t, port) == kuf::kRoleNeighbour) {
+          spec.defects[layer].set(t);
+          spec.defects[layer].set(g.neighbour(t, port));
+          break;
+        }
+      }
+    }
+    spec.weights = {1, 6, 2, 7};
+    for (kuf::Basis basis : {kuf::Basis::X, kuf::Basis::Z}) {
+      spec.basis = basis;
+      cases.push_back({std::string("diagonal weights 1-6 d5 ") + (basis == kuf::Basis::Z ? "Z" : "X"),
+                       spec});
+    }
   }
   return cases;
 }
@@ -925,10 +932,18 @@ int main(int argc, char** argv) {
     const double p = (i % 5 == 4) ? 0.08 : 0.01 + 0.03 * static_cast<double>(rng() % 100) / 100.0;
     Case c;
     c.spec = random_window(rng, distance, max_layers, code_capacity, erasure, p);
+    // Every third case keeps every weight 2, the others draw 1 to 7 per class
+    c.spec.basis = (rng() & 1) ? kuf::Basis::Z : kuf::Basis::X;
+    if (i % 3 != 0) {
+      for (int& weight : c.spec.weights) weight = 1 + static_cast<int>(rng() % 7);
+    }
+    std::string weights;
+    for (int weight : c.spec.weights) weights += std::to_string(weight);
     c.name = "random " + std::to_string(i) + " d" + std::to_string(distance) + " L" +
              std::to_string(c.spec.layers) + " C" + std::to_string(c.spec.commit_layers) +
              (c.spec.final ? " final" : "") + (code_capacity ? " codecap" : " phenom") +
-             (erasure ? " erasure" : "");
+             (erasure ? " erasure" : "") + (c.spec.basis == kuf::Basis::Z ? " Z" : " X") +
+             " w" + weights;
     cases.push_back(c);
   }
 
@@ -965,13 +980,6 @@ int main(int argc, char** argv) {
   std::printf("test-array: %d cases, %d failed, %d mismatches, %ld edges peeled through the "
               "access bus\n",
               cases_run, cases_failed, failures, bench.peel_edges());
-  if (bench.known_busy() > 0) {
-    std::printf("note: %ld busy or far visited values after GROW differ from the model's "
-                "both-ends rule, which the specification no longer requires (Decode, GROW); "
-                "every other field matched. Busy words: %ld clear where the model sets busy, "
-                "%ld set where it does not\n",
-                bench.known_busy(), bench.busy_missing_, bench.busy_extra_);
-  }
   std::printf("%d passed, %d failed\n", cases_run - cases_failed, cases_failed);
 #if VM_COVERAGE
   context->coveragep()->write();

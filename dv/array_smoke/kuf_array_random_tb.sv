@@ -20,6 +20,8 @@ module kuf_array_random_tb;
   logic [`KUF_LAYER_W-1:0] cfg_commit_layers = 6'd1;
   logic cfg_final = 1'b1;
   logic cfg_time_edges = 1'b0;
+  logic cfg_basis = 1'b0;
+  logic [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights = {`KUF_CLASSES{`KUF_WEIGHT_UNIT}};
   logic cmd_valid = 1'b0;
   logic [`KUF_CMD_W-1:0] cmd_code = `KUF_CMD_NOP;
   logic load_valid = 1'b0;
@@ -35,7 +37,7 @@ module kuf_array_random_tb;
 
   wire acc_resp_valid;
   wire [`KUF_WORD_W-1:0] acc_resp_word;
-  wire [`KUF_PORTS-1:0] acc_resp_far_half;
+  wire acc_resp_down_full;
   wire [`KUF_PORTS-1:0] acc_resp_far_visited;
   wire [`KUF_PORTS-1:0] acc_resp_role_edge;
   wire [`KUF_PORTS-1:0] acc_resp_role_boundary;
@@ -61,6 +63,8 @@ module kuf_array_random_tb;
       .cfg_commit_layers     (cfg_commit_layers),
       .cfg_final             (cfg_final),
       .cfg_time_edges        (cfg_time_edges),
+      .cfg_basis             (cfg_basis),
+      .cfg_weights           (cfg_weights),
       .cmd_valid             (cmd_valid),
       .cmd_code              (cmd_code),
       .load_valid            (load_valid),
@@ -73,7 +77,7 @@ module kuf_array_random_tb;
       .acc_tile              (acc_tile),
       .acc_resp_valid        (acc_resp_valid),
       .acc_resp_word         (acc_resp_word),
-      .acc_resp_far_half     (acc_resp_far_half),
+      .acc_resp_down_full    (acc_resp_down_full),
       .acc_resp_far_visited  (acc_resp_far_visited),
       .acc_resp_role_edge    (acc_resp_role_edge),
       .acc_resp_role_boundary(acc_resp_role_boundary),
@@ -201,6 +205,10 @@ module kuf_array_random_tb;
     cfg_commit_layers = 6'($urandom_range(cfg_layers));
     cfg_final = $urandom_range(1);
     cfg_time_edges = $urandom_range(1);
+    cfg_basis = $urandom_range(1);
+    for (int edge_class = 0; edge_class < `KUF_CLASSES; edge_class++)
+      cfg_weights[edge_class*`KUF_WEIGHT_W+:`KUF_WEIGHT_W] =
+          ($urandom_range(2) == 0) ? `KUF_WEIGHT_UNIT : `KUF_WEIGHT_W'(1 + $urandom_range(6));
     erasure_percent = ($urandom_range(3) == 0) ? 70 : $urandom_range(20);
     defect_percent = $urandom_range(40);
     cmd_valid = 1'b1;
@@ -216,6 +224,21 @@ module kuf_array_random_tb;
       repeat ($urandom_range(2)) next_cycle();
     end
     repeat (`KUF_TILE_PIPE_DEPTH + 1 + $urandom_range(SETTLE)) next_cycle();
+  endtask
+
+  // Reads every vertex-layer of the window back to back, so that the array
+  // checker sees both ends of every edge at rest
+  task automatic read_window();
+    for (int layer = 0; layer < cfg_layers; layer++) begin
+      for (int tile = 0; tile < TILES; tile++) begin
+        acc_valid = 1'b1;
+        acc_op = `KUF_ACC_READ;
+        acc_layer = 6'(layer);
+        acc_tile = `KUF_TILE_W'(tile);
+        next_cycle();
+      end
+    end
+    repeat (2 * SETTLE) next_cycle();
   endtask
 
   task automatic peel_window();
@@ -246,14 +269,16 @@ module kuf_array_random_tb;
       load_window();
       run_phase(`KUF_CMD_MERGE);
       maybe_rest();
+      read_window();
       steps = 0;
-      while (cpl_odd && steps < 16) begin
+      while (cpl_odd && steps < 40) begin
         run_phase(`KUF_CMD_ODD);
         maybe_rest();
         run_phase(`KUF_CMD_GROW);
         maybe_rest();
         run_phase(`KUF_CMD_MERGE);
         maybe_rest();
+        read_window();
         steps++;
       end
       peel_window();

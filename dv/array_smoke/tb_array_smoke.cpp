@@ -68,28 +68,30 @@ static void clear_all(T& value) {
 }
 
 struct Word {
-  int root, half, defect, parity, erasure, busy, bhalf;
+  int root, growth, full, defect, parity, busy;
 };
 
 static Word split_word(uint32_t word) {
   Word w;
   w.root = word & 0x1fff;
-  w.half = (word >> 13) & 0x3f;
-  w.defect = (word >> 19) & 1;
-  w.parity = (word >> 20) & 1;
-  w.erasure = (word >> 21) & 1;
-  w.busy = (word >> 22) & 1;
-  w.bhalf = (word >> 23) & 1;
+  w.growth = (word >> 13) & 7;
+  w.full = (word >> 16) & 0x1f;
+  w.defect = (word >> 21) & 1;
+  w.parity = (word >> 22) & 1;
+  w.busy = (word >> 23) & 1;
   return w;
 }
 
 struct Response {
   uint32_t word;
-  int far_half, far_visited, role_edge, role_boundary;
+  int down_full, far_visited, role_edge, role_boundary;
 };
 
+// Weights in class order NWSE, NESW, TIME, BOUNDARY of the window's basis
 struct Config {
   int distance, layers, commit_layers, final_window, time_edges;
+  int basis = 0;
+  int weights[4] = {2, 2, 2, 2};
 };
 
 class Bench {
@@ -137,6 +139,9 @@ class Bench {
     top->cfg_commit_layers = config.commit_layers;
     top->cfg_final = config.final_window;
     top->cfg_time_edges = config.time_edges;
+    top->cfg_basis = config.basis;
+    top->cfg_weights = 0;
+    for (int c = 0; c < 4; c++) top->cfg_weights |= (config.weights[c] & 7) << (3 * c);
   }
 
   // defects[layer] lists the tiles with an event. As in the window manager,
@@ -244,7 +249,7 @@ class Bench {
           top->acc_resp_valid, ACC_LATENCY, op);
     Response response;
     response.word = top->acc_resp_word;
-    response.far_half = top->acc_resp_far_half;
+    response.down_full = top->acc_resp_down_full;
     response.far_visited = top->acc_resp_far_visited;
     response.role_edge = top->acc_resp_role_edge;
     response.role_boundary = top->acc_resp_role_boundary;
@@ -253,27 +258,28 @@ class Bench {
     return response;
   }
 
-  void expect_word(int layer, int tile, int root, int half, int defect, int parity, int bhalf,
+  // full holds ports NW to UP as in the word, and bit 5 the down bit
+  void expect_word(int layer, int tile, int root, int full, int growth, int defect, int parity,
                    const char* what) {
     Response response = access(ACC_READ, layer, tile);
     Word w = split_word(response.word);
-    CHECK(w.root == root && w.half == half && w.defect == defect && w.parity == parity &&
-              w.bhalf == bhalf && w.busy == 0 && w.erasure == 0,
-          "%s: layer %d tile %d expected root %d half %02x defect %d parity %d bhalf %d busy 0, "
-          "seen root %d half %02x defect %d parity %d bhalf %d busy %d erasure %d",
-          what, layer, tile, root, half, defect, parity, bhalf, w.root, w.half, w.defect, w.parity,
-          w.bhalf, w.busy, w.erasure);
+    const int seen_full = w.full | (response.down_full << PORT_DOWN);
+    CHECK(w.root == root && seen_full == full && w.growth == growth && w.defect == defect &&
+              w.parity == parity && w.busy == 0,
+          "%s: layer %d tile %d expected root %d full %02x growth %d defect %d parity %d busy 0, "
+          "seen root %d full %02x growth %d defect %d parity %d busy %d",
+          what, layer, tile, root, full, growth, defect, parity, w.root, seen_full, w.growth,
+          w.defect, w.parity, w.busy);
   }
 
-  void expect_edges(int layer, int tile, int far_half, int far_visited, int role_edge,
-                    int role_boundary, const char* what) {
+  void expect_edges(int layer, int tile, int far_visited, int role_edge, int role_boundary,
+                    const char* what) {
     Response response = access(ACC_READ, layer, tile);
-    CHECK(response.far_half == far_half && response.far_visited == far_visited &&
-              response.role_edge == role_edge && response.role_boundary == role_boundary,
-          "%s: layer %d tile %d expected far half %02x visited %02x edges %02x boundary %02x, "
-          "seen %02x %02x %02x %02x",
-          what, layer, tile, far_half, far_visited, role_edge, role_boundary, response.far_half,
-          response.far_visited, response.role_edge, response.role_boundary);
+    CHECK(response.far_visited == far_visited && response.role_edge == role_edge &&
+              response.role_boundary == role_boundary,
+          "%s: layer %d tile %d expected visited %02x edges %02x boundary %02x, seen %02x %02x %02x",
+          what, layer, tile, far_visited, role_edge, role_boundary, response.far_visited,
+          response.role_edge, response.role_boundary);
   }
 
   // The min tree settles a fixed time after a mark lands
@@ -316,26 +322,49 @@ static void scenario_pair(Bench& bench) {
         "pair: expected one token for root 1, seen %zu", bench.tokens_seen.size());
   int tile0 = (1 << PORT_SW) | (1 << PORT_SE);
   int tile3 = (1 << PORT_NW) | (1 << PORT_NE) | (1 << PORT_SW) | (1 << PORT_SE);
-  bench.expect_word(0, t0, 1, tile0, 1, 0, 0, "pair");
-  bench.expect_word(0, t3, 1, tile3, 1, 0, 0, "pair");
+  bench.expect_word(0, t0, 1, 1 << PORT_SW, 1, 1, 0, "pair");
+  bench.expect_word(0, t3, 1, 1 << PORT_NE, 1, 1, 0, "pair");
   bench.expect_word(0, t6, vertex_id(0, t6), 0, 0, 0, 0, "pair");
   CHECK(!bench.top->cpl_odd, "pair: odd flag left after growth");
   bench.expect_quiet("pair");
 
   // Peeling view
   bench.run_phase(CMD_PEEL);
-  bench.expect_edges(0, t0, 1 << PORT_SW, 0, tile0, 1 << PORT_SE, "pair");
-  bench.expect_edges(0, t3, 1 << PORT_NE, 0, tile3, (1 << PORT_NW) | (1 << PORT_SW), "pair");
+  bench.expect_edges(0, t0, 0, tile0, 1 << PORT_SE, "pair");
+  bench.expect_edges(0, t3, 0, tile3, (1 << PORT_NW) | (1 << PORT_SW), "pair");
   bench.expect_min(0, true, 0, t0, "pair first defect");
   bench.expect_min(1, false, 0, 0, "pair no boundary vertex");
   bench.access(ACC_MARK, 0, t0);
   bench.expect_min(0, true, 0, t3, "pair after mark of the first defect");
-  bench.expect_edges(0, t3, 1 << PORT_NE, 1 << PORT_NE, tile3, (1 << PORT_NW) | (1 << PORT_SW),
-                     "pair after mark");
+  bench.expect_edges(0, t3, 1 << PORT_NE, tile3, (1 << PORT_NW) | (1 << PORT_SW), "pair after mark");
   Response marked = bench.access(ACC_READ_MARK, 0, t3);
   CHECK(split_word(marked.word).busy == 0, "pair: READ_MARK must return the word as read, before the mark");
   bench.expect_min(0, false, 0, 0, "pair all visited");
   bench.expect_quiet("pair peel");
+}
+
+// The pair of scenario_pair under class weights NWSE 5, NESW 4, TIME 2,
+// BOUNDARY 7. Its edge sits on the NE-SW ports, which serve class NESW in an X
+// window and class NWSE in a Z window, so it takes two growth steps in X and
+// three in Z. The edge from tile 3 to tile 6 on the other diagonal and the
+// boundary edges stay empty.
+static void scenario_weights(Bench& bench, int basis) {
+  Config config{3, 1, 1, 1, 0, basis, {5, 4, 2, 7}};
+  const int t0 = tile_at(0, 0);
+  const int t3 = tile_at(1, 0);
+  const int t6 = tile_at(2, 0);
+  const char* what = basis ? "weights Z" : "weights X";
+  const int want_steps = basis ? 3 : 2;
+  bench.tokens_seen.clear();
+  bench.load(config, {{t0, t3}});
+  int steps = bench.decode();
+  CHECK(steps == want_steps, "%s: growth steps expected %d, seen %d", what, want_steps, steps);
+  CHECK(bench.tokens_seen.size() == 1 && bench.tokens_seen[0] == 1,
+        "%s: expected one token for root 1, seen %zu", what, bench.tokens_seen.size());
+  bench.expect_word(0, t0, 1, 1 << PORT_SW, want_steps, 1, 0, what);
+  bench.expect_word(0, t3, 1, 1 << PORT_NE, want_steps, 1, 0, what);
+  bench.expect_word(0, t6, vertex_id(0, t6), 0, 0, 0, 0, what);
+  bench.expect_quiet(what);
 }
 
 // Distance 3, code capacity: a lone defect on tile 0 reaches the boundary
@@ -349,7 +378,7 @@ static void scenario_boundary(Bench& bench) {
   CHECK(bench.tokens_seen.empty(), "boundary: %zu tokens delivered, expected none",
         bench.tokens_seen.size());
   int tile0 = (1 << PORT_SW) | (1 << PORT_SE);
-  bench.expect_word(0, 0, 0, tile0, 1, 0, 1, "boundary");
+  bench.expect_word(0, 0, 0, tile0, 2, 1, 0, "boundary");
   bench.expect_word(0, tile_at(1, 0), 0, 1 << PORT_NE, 0, 0, 0, "boundary");
   bench.expect_word(0, tile_at(2, 0), vertex_id(0, tile_at(2, 0)), 0, 0, 0, 0, "boundary");
   bench.expect_quiet("boundary");
@@ -375,12 +404,10 @@ static void scenario_column(Bench& bench) {
   CHECK(steps == 1, "column: growth steps expected 1, seen %d", steps);
   CHECK(bench.tokens_seen.size() >= 3, "column: expected at least three tokens, seen %zu",
         bench.tokens_seen.size());
-  int tile0 = (1 << PORT_SW) | (1 << PORT_SE);
-  int tile3 = (1 << PORT_NW) | (1 << PORT_NE) | (1 << PORT_SW) | (1 << PORT_SE);
-  bench.expect_word(0, t0, 1, tile0 | (1 << PORT_UP), 1, 0, 0, "column");
-  bench.expect_word(1, t0, 1, tile0 | (1 << PORT_DOWN), 1, 0, 0, "column");
-  bench.expect_word(0, t3, 1, tile3 | (1 << PORT_UP), 1, 0, 0, "column");
-  bench.expect_word(1, t3, 1, tile3 | (1 << PORT_DOWN), 1, 0, 0, "column");
+  bench.expect_word(0, t0, 1, (1 << PORT_SW) | (1 << PORT_UP), 1, 1, 0, "column");
+  bench.expect_word(1, t0, 1, (1 << PORT_SW) | (1 << PORT_DOWN), 1, 1, 0, "column");
+  bench.expect_word(0, t3, 1, (1 << PORT_NE) | (1 << PORT_UP), 1, 1, 0, "column");
+  bench.expect_word(1, t3, 1, (1 << PORT_NE) | (1 << PORT_DOWN), 1, 1, 0, "column");
   bench.expect_word(0, t6, vertex_id(0, t6), 0, 0, 0, 0, "column");
   bench.expect_word(1, t6, vertex_id(1, t6), 0, 0, 0, 0, "column");
   CHECK(!bench.top->cpl_odd, "column: odd flag left after growth");
@@ -404,12 +431,10 @@ static void scenario_layers(Bench& bench) {
                    (bench.tokens_seen[0] == upper && bench.tokens_seen[1] == 1));
   CHECK(roots_ok, "layers: expected tokens for roots 1 and %d, seen %zu tokens", upper,
         bench.tokens_seen.size());
-  int tile0 = (1 << PORT_SW) | (1 << PORT_SE);
-  int tile3 = (1 << PORT_NW) | (1 << PORT_NE) | (1 << PORT_SW) | (1 << PORT_SE);
-  bench.expect_word(0, t0, 1, tile0, 1, 0, 0, "layers");
-  bench.expect_word(1, t0, upper, tile0, 1, 0, 0, "layers");
-  bench.expect_word(0, t3, 1, tile3, 1, 0, 0, "layers");
-  bench.expect_word(1, t3, upper, tile3, 1, 0, 0, "layers");
+  bench.expect_word(0, t0, 1, 1 << PORT_SW, 1, 1, 0, "layers");
+  bench.expect_word(1, t0, upper, 1 << PORT_SW, 1, 1, 0, "layers");
+  bench.expect_word(0, t3, 1, 1 << PORT_NE, 1, 1, 0, "layers");
+  bench.expect_word(1, t3, upper, 1 << PORT_NE, 1, 1, 0, "layers");
   bench.expect_quiet("layers");
 }
 
@@ -428,17 +453,16 @@ static void scenario_time(Bench& bench) {
   CHECK(roots_ok, "time: expected tokens for roots 1 and 138, seen %zu tokens",
         bench.tokens_seen.size());
   int spatial0 = (1 << PORT_SW) | (1 << PORT_SE);
-  int spatial137 = (1 << PORT_NW) | (1 << PORT_NE);
-  bench.expect_word(0, 0, 1, spatial0 | (1 << PORT_UP), 1, 0, 0, "time");
-  bench.expect_word(1, 0, 1, spatial0 | (1 << PORT_DOWN), 1, 0, 0, "time");
-  bench.expect_word(0, 137, 138, spatial137 | (1 << PORT_UP), 1, 0, 0, "time");
-  bench.expect_word(1, 137, 138, spatial137 | (1 << PORT_DOWN), 1, 0, 0, "time");
+  bench.expect_word(0, 0, 1, 1 << PORT_UP, 1, 1, 0, "time");
+  bench.expect_word(1, 0, 1, 1 << PORT_DOWN, 1, 1, 0, "time");
+  bench.expect_word(0, 137, 138, 1 << PORT_UP, 1, 1, 0, "time");
+  bench.expect_word(1, 137, 138, 1 << PORT_DOWN, 1, 1, 0, "time");
   bench.expect_word(0, 8, vertex_id(0, 8), 0, 0, 0, 0, "time");
   bench.expect_word(1, 9, vertex_id(1, 9), 0, 0, 0, 0, "time");
   bench.expect_quiet("time");
   bench.run_phase(CMD_PEEL);
-  bench.expect_edges(0, 0, 1 << PORT_UP, 0, spatial0 | (1 << PORT_UP), 0, "time");
-  bench.expect_edges(1, 0, 1 << PORT_DOWN, 0, spatial0 | (1 << PORT_DOWN), 0, "time");
+  bench.expect_edges(0, 0, 0, spatial0 | (1 << PORT_UP), 0, "time");
+  bench.expect_edges(1, 0, 0, spatial0 | (1 << PORT_DOWN), 0, "time");
   const int order[4][2] = {{0, 0}, {0, 137}, {1, 0}, {1, 137}};
   for (const auto& next : order) {
     bench.expect_min(0, true, next[0], next[1], "time defect order");
@@ -467,6 +491,8 @@ int main(int argc, char** argv) {
   scenario_pair(bench);
   scenario_column(bench);
   scenario_layers(bench);
+  scenario_weights(bench, 0);
+  scenario_weights(bench, 1);
   bench.top->final();
 #if VM_COVERAGE
   context->coveragep()->write();

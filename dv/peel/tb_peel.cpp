@@ -10,6 +10,7 @@
 #endif
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -42,8 +43,18 @@ constexpr int kDown = 5;
 constexpr int kOff = 0;
 constexpr int kNeighbour = 1;
 constexpr int kBoundary = 2;
+constexpr int kFullBits = 5;
+constexpr int kWeightUnit = 2;
+constexpr int kGrowthMax = 7;
 constexpr int kLatency = PEEL_ACC_LATENCY;
 constexpr int kMinDepth = PEEL_MIN_DEPTH;
+
+// Word fields of the shared RTL header
+constexpr int kWordGrowthLsb = 13;
+constexpr int kWordFullLsb = 16;
+constexpr int kWordDefect = 21;
+constexpr int kWordParity = 22;
+constexpr int kWordBusy = 23;
 
 // Edge order of the specification: down, spatial ports, up
 constexpr int kEdgeOrder[kPorts] = {kDown, 0, 1, 2, 3, kUp};
@@ -82,7 +93,8 @@ int spatial_role(int d, int tile, int port, int* far) {
   return kNeighbour;
 }
 
-// One grown window as the array holds it at peel start
+// One grown window as the array holds it at peel start. Full bits are kept
+// for ports NW to UP as in the word; the down edge is the up bit below.
 struct Window {
   std::string name;
   int d = 5;
@@ -90,8 +102,9 @@ struct Window {
   int commit = 1;
   bool final_window = true;
   bool time_edges = true;
-  std::vector<uint8_t> half;  // vertex * 6 + port
-  std::vector<uint8_t> bhalf;
+  std::array<int, 4> weights = {kWeightUnit, kWeightUnit, kWeightUnit, kWeightUnit};  // tile slots
+  std::vector<uint8_t> full;  // vertex * kFullBits + port
+  std::vector<uint8_t> growth;
   std::vector<uint8_t> defect;
   std::vector<uint32_t> root;
 
@@ -102,8 +115,9 @@ struct Window {
     commit = ncommit;
     final_window = fin;
     time_edges = phenom;
-    half.assign(vertices() * kPorts, 0);
-    bhalf.assign(vertices(), 0);
+    weights = {kWeightUnit, kWeightUnit, kWeightUnit, kWeightUnit};
+    full.assign(vertices() * kFullBits, 0);
+    growth.assign(vertices(), 0);
     defect.assign(vertices(), 0);
     root.assign(vertices(), 0);
   }
@@ -131,12 +145,27 @@ struct Window {
     return kNeighbour;
   }
 
+  // Stored bit of a port, whatever its role
+  uint8_t& full_bit(int v, int port) {
+    return port == kDown ? full[(v - kTiles) * kFullBits + kUp] : full[v * kFullBits + port];
+  }
+  uint8_t full_bit(int v, int port) const {
+    if (port == kDown) return v >= kTiles ? full[(v - kTiles) * kFullBits + kUp] : 0;
+    return full[v * kFullBits + port];
+  }
+
   bool grown(int v, int port) const {
     int far = -1;
+    return role(v, port, &far) != kOff && full_bit(v, port) != 0;
+  }
+
+  // Weight slot of a port in the tile frame
+  int weight(int v, int port) const {
+    int far = -1;
     const int r = role(v, port, &far);
-    if (r == kOff || !half[v * kPorts + port]) return false;
-    if (r == kBoundary) return bhalf[v] != 0;
-    return half[far * kPorts + opposite(port)] != 0;
+    if (port >= kUp) return weights[2];
+    if (r == kBoundary) return weights[3];
+    return (port == 0 || port == 3) ? weights[0] : weights[1];
   }
 
   // Grow one edge fully (directed clusters)
@@ -148,12 +177,26 @@ struct Window {
       std::fprintf(stderr, "%s: edge %d/%d/%d is off\n", name.c_str(), layer, tile, port);
       std::exit(2);
     }
-    half[v * kPorts + port] = 1;
-    if (r == kBoundary) {
-      bhalf[v] = 1;
-    } else {
-      half[far * kPorts + opposite(port)] = 1;
+    full_bit(v, port) = 1;
+    if (r == kNeighbour && port < kUp) full_bit(far, opposite(port)) = 1;
+  }
+
+  // Root, growth, full bits and defect of a model word
+  void set_word(int v, uint32_t word) {
+    root[v] = word & 0x1fff;
+    growth[v] = (word >> kWordGrowthLsb) & 7;
+    for (int p = 0; p < kFullBits; ++p) full[v * kFullBits + p] = (word >> (kWordFullLsb + p)) & 1;
+    defect[v] = (word >> kWordDefect) & 1;
+  }
+
+  // Every edge set in both windows is set in the other, on ports with a role
+  bool same_edges(const Window& other) const {
+    for (int v = 0; v < vertices(); ++v) {
+      for (int p = 0; p < kPorts; ++p) {
+        if (grown(v, p) != other.grown(v, p)) return false;
+      }
     }
+    return true;
   }
 
   // Components over fully grown edges: minimum ID, 0 at the boundary
@@ -192,21 +235,56 @@ struct Window {
     }
   }
 
-  // Synchronous growth of the specification, from the loaded defects
+  // Vertices of odd clusters with a vertex root; none when growth has ended
+  std::vector<uint8_t> odd_vertices(bool* any) {
+    const int n = vertices();
+    compute_roots();
+    std::vector<uint8_t> parity(n + 1, 0);
+    for (int v = 0; v < n; ++v) {
+      if (defect[v]) parity[root[v]] ^= 1;
+    }
+    std::vector<uint8_t> odd(n, 0);
+    *any = false;
+    for (int v = 0; v < n; ++v) {
+      odd[v] = root[v] != 0 && parity[root[v]];
+      *any = *any || odd[v];
+    }
+    return odd;
+  }
+
+  // Synchronous weighted growth of the specification, from the loaded
+  // defects: odd vertices count up, then every edge takes the edge rule
   void grow_from_defects() {
     const int n = vertices();
-    for (int step = 0; step < 4 * n + 8; ++step) {
-      compute_roots();
-      std::vector<uint8_t> parity(n + 1, 0);
-      for (int v = 0; v < n; ++v) {
-        if (defect[v]) parity[root[v]] ^= 1;
-      }
-      std::vector<uint8_t> odd(n, 0);
+    for (int step = 0; step < 8 * n + 8; ++step) {
       bool any = false;
+      const std::vector<uint8_t> odd = odd_vertices(&any);
+      if (!any) return;
       for (int v = 0; v < n; ++v) {
-        odd[v] = root[v] != 0 && parity[root[v]];
-        any = any || odd[v];
+        if (odd[v] && growth[v] < kGrowthMax) ++growth[v];
       }
+      for (int v = 0; v < n; ++v) {
+        for (int p = 0; p < kPorts; ++p) {
+          int far = -1;
+          const int r = role(v, p, &far);
+          if (r == kOff || p == kDown) continue;
+          const int reach = r == kBoundary ? growth[v] : growth[v] + growth[far];
+          if (reach >= weight(v, p)) full_bit(v, p) = 1;
+        }
+      }
+    }
+    std::fprintf(stderr, "%s: growth does not terminate\n", name.c_str());
+    std::exit(2);
+  }
+
+  // Growth of release 1.0 by half edges, which every weight 2 must repeat
+  void grow_by_halves() {
+    const int n = vertices();
+    std::vector<uint8_t> half(n * kPorts, 0);
+    std::vector<uint8_t> bhalf(n, 0);
+    for (int step = 0; step < 4 * n + 8; ++step) {
+      bool any = false;
+      const std::vector<uint8_t> odd = odd_vertices(&any);
       if (!any) return;
       std::vector<uint8_t> next_half = half;
       std::vector<uint8_t> next_bhalf = bhalf;
@@ -224,6 +302,14 @@ struct Window {
       }
       half.swap(next_half);
       bhalf.swap(next_bhalf);
+      for (int v = 0; v < n; ++v) {
+        for (int p = 0; p < kPorts; ++p) {
+          int far = -1;
+          const int r = role(v, p, &far);
+          if (r == kOff || p == kDown || !half[v * kPorts + p]) continue;
+          if (r == kBoundary ? bhalf[v] : half[far * kPorts + opposite(p)]) full_bit(v, p) = 1;
+        }
+      }
     }
     std::fprintf(stderr, "%s: growth does not terminate\n", name.c_str());
     std::exit(2);
@@ -450,7 +536,7 @@ class Bench {
   struct Response {
     uint64_t due;
     uint32_t word;
-    uint8_t far_half;
+    uint8_t down_full;
     uint8_t far_visited;
     uint8_t role_edge;
     uint8_t role_boundary;
@@ -468,7 +554,7 @@ class Bench {
   void clear_inputs() {
     top_->resp_valid = 0;
     top_->resp_word = 0;
-    top_->resp_far_half = 0;
+    top_->resp_down_full = 0;
     top_->resp_far_visited = 0;
     top_->resp_role_edge = 0;
     top_->resp_role_boundary = 0;
@@ -513,27 +599,34 @@ class Bench {
     const Window& w = *w_;
     Response r{};
     r.due = now_ + kLatency;
-    uint32_t half_bits = 0;
-    for (int p = 0; p < kPorts; ++p) half_bits |= static_cast<uint32_t>(w.half[v * kPorts + p]) << p;
-    r.word = w.root[v] | (half_bits << 13) | (static_cast<uint32_t>(w.defect[v]) << 19) |
-             (static_cast<uint32_t>(visible_[v]) << 22) | (static_cast<uint32_t>(w.bhalf[v]) << 23);
-    if (junk_) r.word |= static_cast<uint32_t>(rng_() & 3) << 20;
+    uint32_t full_bits = 0;
+    for (int p = 0; p < kFullBits; ++p) full_bits |= static_cast<uint32_t>(w.full_bit(v, p)) << p;
+    r.word = w.root[v] | (static_cast<uint32_t>(w.growth[v]) << kWordGrowthLsb) |
+             (full_bits << kWordFullLsb) | (static_cast<uint32_t>(w.defect[v]) << kWordDefect) |
+             (static_cast<uint32_t>(visible_[v]) << kWordBusy);
+    r.down_full = w.full_bit(v, kDown);
+    // Growth and parity are no business of the engine
+    if (junk_) {
+      r.word ^= static_cast<uint32_t>(rng_() & 7) << kWordGrowthLsb;
+      r.word |= static_cast<uint32_t>(rng_() & 1) << kWordParity;
+    }
     for (int p = 0; p < kPorts; ++p) {
       int far = -1;
       const int role = w.role(v, p, &far);
-      uint8_t fh = 0;
       uint8_t fv = 0;
       if (role == kNeighbour) {
-        fh = w.half[far * kPorts + opposite(p)];
         fv = visible_[far];
       } else if (role == kBoundary) {
-        fh = w.bhalf[v];
         fv = junk_ ? (rng_() & 1) : 0;
       } else if (junk_) {
-        fh = rng_() & 1;
+        // Full bits of a port with no role must be ignored
+        if (p == kDown) {
+          r.down_full = rng_() & 1;
+        } else {
+          r.word |= static_cast<uint32_t>(rng_() & 1) << (kWordFullLsb + p);
+        }
         fv = rng_() & 1;
       }
-      r.far_half |= fh << p;
       r.far_visited |= fv << p;
       r.role_edge |= (role != kOff) << p;
       r.role_boundary |= (role == kBoundary) << p;
@@ -585,7 +678,7 @@ class Bench {
       const Response& r = responses_.front();
       top_->resp_valid = 1;
       top_->resp_word = r.word;
-      top_->resp_far_half = r.far_half;
+      top_->resp_down_full = r.down_full;
       top_->resp_far_visited = r.far_visited;
       top_->resp_role_edge = r.role_edge;
       top_->resp_role_boundary = r.role_boundary;
@@ -827,7 +920,7 @@ std::vector<Window> directed_windows() {
   for (int v = 0; v < w.vertices(); ++v) {
     for (int p = 0; p < kPorts; ++p) {
       int far = -1;
-      if (w.role(v, p, &far) == kNeighbour) w.half[v * kPorts + p] = 1;
+      if (w.role(v, p, &far) == kNeighbour && p != kDown) w.full_bit(v, p) = 1;
     }
     w.defect[v] = (v * 7 + 3) % 5 == 0;
   }
@@ -838,9 +931,9 @@ std::vector<Window> directed_windows() {
   for (int v = 0; v < w.vertices(); ++v) {
     for (int p = 0; p < kPorts; ++p) {
       int far = -1;
-      if (w.role(v, p, &far) != kOff) w.half[v * kPorts + p] = 1;
+      if (w.role(v, p, &far) != kOff && p != kDown) w.full_bit(v, p) = 1;
     }
-    w.bhalf[v] = 1;
+    w.growth[v] = kGrowthMax;
     w.defect[v] = (v * 5 + 1) % 3 == 0;
   }
   w.compute_roots();
@@ -858,8 +951,10 @@ int pick(std::mt19937_64& rng, std::initializer_list<int> values) {
   return v[rng() % v.size()];
 }
 
-// Random defects grown by the specification's growth rule
-Window grown_window(std::mt19937_64& rng, int index) {
+// Random defects grown by the specification's growth rule, every other
+// window with random weights. With every weight 2 the growth must set exactly
+// the edges of release 1.0's half-edge growth; *release_ok tells.
+Window grown_window(std::mt19937_64& rng, int index, bool* release_ok) {
   Window w;
   const int d = pick(rng, {3, 5, 7, 9, 11, 13, 15, 17});
   const int layers = 1 + static_cast<int>(rng() % kMaxLayers);
@@ -872,12 +967,24 @@ Window grown_window(std::mt19937_64& rng, int index) {
   for (int v = 0; v < w.vertices(); ++v) {
     if (in_code(d, v % kTiles) && coin(rng) < p) w.defect[v] = 1;
   }
+  const bool unit = (index % 2) == 0;
+  if (!unit) {
+    for (int& weight : w.weights) weight = 1 + static_cast<int>(rng() % kGrowthMax);
+    w.name += " weights " + std::to_string(w.weights[0]) + std::to_string(w.weights[1]) +
+              std::to_string(w.weights[2]) + std::to_string(w.weights[3]);
+  }
+  Window release = w;
   w.grow_from_defects();
   w.compute_roots();
+  *release_ok = true;
+  if (unit) {
+    release.grow_by_halves();
+    *release_ok = w.same_edges(release);
+  }
   return w;
 }
 
-// Dense random halves: large clusters for the backlog, credits and CAM
+// Dense random edges: large clusters for the backlog, credits and CAM
 Window dense_window(std::mt19937_64& rng, int index) {
   Window w;
   const int d = pick(rng, {3, 5, 9, 13, 17});
@@ -892,9 +999,15 @@ Window dense_window(std::mt19937_64& rng, int index) {
     if (!in_code(d, v % kTiles)) continue;
     for (int p = 0; p < kPorts; ++p) {
       int far = -1;
-      if (w.role(v, p, &far) != kOff && coin(rng) < q) w.half[v * kPorts + p] = 1;
+      const int r = w.role(v, p, &far);
+      if (r == kOff || p == kDown) continue;
+      if (r == kBoundary && coin(rng) < q * b) w.full_bit(v, p) = 1;
+      if (r == kNeighbour && far > v && coin(rng) < q * q) {
+        w.full_bit(v, p) = 1;
+        if (p < kUp) w.full_bit(far, opposite(p)) = 1;
+      }
     }
-    if (coin(rng) < b) w.bhalf[v] = 1;
+    w.growth[v] = static_cast<uint8_t>(rng() % (kGrowthMax + 1));
     if (coin(rng) < 0.15) w.defect[v] = 1;
   }
   w.compute_roots();
@@ -910,6 +1023,10 @@ bool model_window(std::mt19937_64& rng, int index, Window* w, std::vector<Edge>*
   spec.final = rng() & 1;
   spec.commit_layers = spec.final ? spec.layers : spec.layers / 2;
   spec.code_capacity = (rng() % 4) == 0;
+  spec.basis = (rng() & 1) ? kuf::Basis::Z : kuf::Basis::X;
+  if (index % 2 == 1) {
+    for (int& weight : spec.weights) weight = 1 + static_cast<int>(rng() % kGrowthMax);
+  }
   const double p = std::vector<double>{0.001, 0.01, 0.03}[rng() % 3];
   std::uniform_real_distribution<double> coin(0.0, 1.0);
   spec.defects.assign(spec.layers, kuf::TileBits());
@@ -920,6 +1037,11 @@ bool model_window(std::mt19937_64& rng, int index, Window* w, std::vector<Edge>*
   }
   w->setup("model-" + std::to_string(index), spec.distance, spec.layers, spec.commit_layers,
            spec.final, !spec.code_capacity);
+  const kuf::ClassWeights slots = kuf::tile_slot_weights(spec.basis, spec.weights);
+  for (int slot = 0; slot < 4; ++slot) w->weights[slot] = slots[slot];
+  w->name += std::string(spec.basis == kuf::Basis::Z ? " Z" : " X") + " weights " +
+             std::to_string(spec.weights[0]) + std::to_string(spec.weights[1]) +
+             std::to_string(spec.weights[2]) + std::to_string(spec.weights[3]);
   try {
     kuf::WindowDecoder dec(spec, false);
     dec.load();
@@ -932,10 +1054,8 @@ bool model_window(std::mt19937_64& rng, int index, Window* w, std::vector<Edge>*
     for (int v = 0; v < w->vertices(); ++v) {
       const int l = v / kTiles;
       const int t = v % kTiles;
-      const uint32_t word = dec.word(l, t);
-      w->root[v] = word & 0x1fff;
+      w->set_word(v, dec.word(l, t));
       for (int port = 0; port < kPorts; ++port) {
-        w->half[v * kPorts + port] = (word >> (13 + port)) & 1;
         int far = -1;
         const int mine = w->role(v, port, &far);
         const int theirs = static_cast<int>(dec.role(l, t, port));
@@ -945,8 +1065,17 @@ bool model_window(std::mt19937_64& rng, int index, Window* w, std::vector<Edge>*
           return false;
         }
       }
-      w->defect[v] = (word >> 19) & 1;
-      w->bhalf[v] = (word >> 23) & 1;
+    }
+    for (int v = 0; v < w->vertices(); ++v) {
+      for (int port = 0; port < kPorts; ++port) {
+        int far = -1;
+        if (w->role(v, port, &far) == kOff) continue;
+        if (w->grown(v, port) != dec.fully_grown(v / kTiles, v % kTiles, port)) {
+          *error = "full bit of " + std::to_string(v / kTiles) + "/" + std::to_string(v % kTiles) + "/" +
+                   std::to_string(port) + " differs from the model's edge";
+          return false;
+        }
+      }
     }
     dec.peel();
     model_edges->clear();
@@ -1016,11 +1145,7 @@ int measure_budget(int count, int seed) {
       dec.grow();
     }
     for (int v = 0; v < w.vertices(); ++v) {
-      const uint32_t word = dec.word(v / kTiles, v % kTiles);
-      w.root[v] = word & 0x1fff;
-      for (int port = 0; port < kPorts; ++port) w.half[v * kPorts + port] = (word >> (13 + port)) & 1;
-      w.defect[v] = (word >> 19) & 1;
-      w.bhalf[v] = (word >> 23) & 1;
+      w.set_word(v, dec.word(v / kTiles, v % kTiles));
     }
     uint64_t n = 0;
     std::string error;
@@ -1141,7 +1266,13 @@ int main(int argc, char** argv) {
   auto random_lag = [&]() { return static_cast<Bench::MarkLag>(rng() % 3); };
 
   for (int i = 0; i < grown; ++i) {
-    const Window w = grown_window(rng, i);
+    bool release_ok = false;
+    const Window w = grown_window(rng, i, &release_ok);
+    if (!release_ok) {
+      ++failures;
+      std::printf("FAIL seed %d window %s: growth with every weight 2 differs from release 1.0's\n", seed,
+                  w.name.c_str());
+    }
     run_one(w, random_ready(), random_lag(), rng() & 1);
   }
   for (int i = 0; i < dense; ++i) {

@@ -5,7 +5,9 @@
 // behind them end in a boundary cell. The window manager reaches every tile
 // through the command tree, and the tiles answer through the completion, access
 // response, min and token trees, all registered with fan-out or fan-in four so
-// every tree is LEVELS = ceil(log4(TILES)) registers deep.
+// every tree is LEVELS = ceil(log4(TILES)) registers deep. The window's class
+// weights are put into the tile frame here and ride the command tree with the
+// other per-window settings, so every tree branch holds its own copy.
 
 `include "kuf_defs.vh"
 
@@ -23,6 +25,8 @@ module kuf_tile_array #(
     input  wire [        `KUF_LAYER_W-1:0] cfg_commit_layers,
     input  wire                            cfg_final,
     input  wire                            cfg_time_edges,
+    input  wire                            cfg_basis,
+    input  wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire                            cmd_valid,
     input  wire [          `KUF_CMD_W-1:0] cmd_code,
     input  wire                            load_valid,
@@ -35,7 +39,7 @@ module kuf_tile_array #(
     input  wire [         `KUF_TILE_W-1:0] acc_tile,
     output wire                            acc_resp_valid,
     output wire [         `KUF_WORD_W-1:0] acc_resp_word,
-    output wire [          `KUF_PORTS-1:0] acc_resp_far_half,
+    output wire                            acc_resp_down_full,
     output wire [          `KUF_PORTS-1:0] acc_resp_far_visited,
     output wire [          `KUF_PORTS-1:0] acc_resp_role_edge,
     output wire [          `KUF_PORTS-1:0] acc_resp_role_boundary,
@@ -84,7 +88,8 @@ module kuf_tile_array #(
   localparam F_COMMIT = F_LAYERS + `KUF_LAYER_W;
   localparam F_FINAL = F_COMMIT + `KUF_LAYER_W;
   localparam F_TIME = F_FINAL + 1;
-  localparam F_CODE = F_TIME + 1;
+  localparam F_WEIGHTS = F_TIME + 1;
+  localparam F_CODE = F_WEIGHTS + `KUF_CLASS_WEIGHTS_W;
   localparam F_LOAD_LAYER = F_CODE + `KUF_CMD_W;
   localparam F_ACC_OP = F_LOAD_LAYER + `KUF_LAYER_W;
   localparam F_ACC_LAYER = F_ACC_OP + `KUF_ACC_OP_W;
@@ -93,12 +98,25 @@ module kuf_tile_array #(
 
   localparam LANE_W = TILES + DATA_BITS;
 
-  localparam RESP_W = 1 + `KUF_WORD_W + 4 * PORTS;
+  localparam RESP_W = 1 + `KUF_WORD_W + 1 + 3 * PORTS;
   localparam R_WORD = 1;
-  localparam R_FAR_HALF = R_WORD + `KUF_WORD_W;
-  localparam R_FAR_VISITED = R_FAR_HALF + PORTS;
+  localparam R_DOWN_FULL = R_WORD + `KUF_WORD_W;
+  localparam R_FAR_VISITED = R_DOWN_FULL + 1;
   localparam R_ROLE_EDGE = R_FAR_VISITED + PORTS;
   localparam R_ROLE_BOUNDARY = R_ROLE_EDGE + PORTS;
+
+  // Weights in the tile frame. The Z graph is rotated onto the array, which
+  // swaps the two diagonals, so a Z window swaps slots 0 and 1.
+  localparam WEIGHT_W = `KUF_WEIGHT_W;
+
+  wire [WEIGHT_W-1:0] weight_nwse = cfg_weights[`KUF_CLASS_NWSE*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight_nesw = cfg_weights[`KUF_CLASS_NESW*WEIGHT_W+:WEIGHT_W];
+  wire [`KUF_CLASS_WEIGHTS_W-1:0] tile_weights = {
+    cfg_weights[`KUF_CLASS_BOUNDARY*WEIGHT_W+:WEIGHT_W],
+    cfg_weights[`KUF_CLASS_TIME*WEIGHT_W+:WEIGHT_W],
+    cfg_basis ? weight_nwse : weight_nesw,
+    cfg_basis ? weight_nesw : weight_nwse
+  };
 
   // Command tree
   wire [TILES*VALID_W-1:0] tile_valid;
@@ -120,6 +138,7 @@ module kuf_tile_array #(
         acc_op,
         load_layer,
         cmd_code,
+        tile_weights,
         cfg_time_edges,
         cfg_final,
         cfg_commit_layers,
@@ -264,6 +283,7 @@ module kuf_tile_array #(
             .cfg_commit_layers (data[F_COMMIT+:`KUF_LAYER_W]),
             .cfg_final         (data[F_FINAL]),
             .cfg_time_edges    (data[F_TIME]),
+            .cfg_weights       (data[F_WEIGHTS+:`KUF_CLASS_WEIGHTS_W]),
             .cmd_valid         (valid[V_CMD]),
             .cmd_code          (data[F_CODE+:`KUF_CMD_W]),
             .load_valid        (valid[V_LOAD]),
@@ -288,7 +308,7 @@ module kuf_tile_array #(
             .li_ack            (li_ack[TILE*LINKS+:LINKS]),
             .resp_valid        (tile_resp[TILE*RESP_W]),
             .resp_word         (tile_resp[TILE*RESP_W+R_WORD+:`KUF_WORD_W]),
-            .resp_far_half     (tile_resp[TILE*RESP_W+R_FAR_HALF+:PORTS]),
+            .resp_down_full    (tile_resp[TILE*RESP_W+R_DOWN_FULL]),
             .resp_far_visited  (tile_resp[TILE*RESP_W+R_FAR_VISITED+:PORTS]),
             .resp_role_edge    (tile_resp[TILE*RESP_W+R_ROLE_EDGE+:PORTS]),
             .resp_role_boundary(tile_resp[TILE*RESP_W+R_ROLE_BOUNDARY+:PORTS]),
@@ -373,7 +393,7 @@ module kuf_tile_array #(
 
   assign acc_resp_valid = resp_root[0];
   assign acc_resp_word = resp_root[R_WORD+:`KUF_WORD_W];
-  assign acc_resp_far_half = resp_root[R_FAR_HALF+:PORTS];
+  assign acc_resp_down_full = resp_root[R_DOWN_FULL];
   assign acc_resp_far_visited = resp_root[R_FAR_VISITED+:PORTS];
   assign acc_resp_role_edge = resp_root[R_ROLE_EDGE+:PORTS];
   assign acc_resp_role_boundary = resp_root[R_ROLE_BOUNDARY+:PORTS];

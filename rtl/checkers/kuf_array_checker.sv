@@ -7,7 +7,11 @@ module kuf_array_checker #(
     parameter SLOTS       = `KUF_SLOTS,
     parameter LEVELS      = 4,
     parameter NODES       = 49,
-    parameter RESP_W      = 49,
+    parameter RESP_W      = 44,
+    parameter R_WORD      = 1,
+    parameter R_DOWN_FULL = 25,
+    parameter R_ROLE_EDGE = 32,
+    parameter R_ROLE_BOUNDARY = 38,
     parameter ACC_LATENCY = 10,
     parameter ACC_DEPTH   = 4,
     parameter CPL_DEPTH   = 4,
@@ -20,7 +24,12 @@ module kuf_array_checker #(
 
     input logic                     cmd_valid,
     input logic [   `KUF_CMD_W-1:0] cmd_code,
+    input logic [ `KUF_LAYER_W-1:0] cfg_layers,
+    input logic                     cfg_basis,
+    input logic [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input logic                     load_valid,
+    input logic [ `KUF_LAYER_W-1:0] load_layer,
+    input logic [(ROWS-1)*(2*SLOTS+1)-1:0] load_erasure,
     input logic                     acc_valid,
     input logic [`KUF_ACC_OP_W-1:0] acc_op,
     input logic [ `KUF_LAYER_W-1:0] acc_layer,
@@ -210,14 +219,21 @@ module kuf_array_checker #(
   localparam int LAYER_INDEX_W = (LAYERS > 1) ? $clog2(LAYERS) : 1;
   localparam int TILE_INDEX_W = (TILES > 1) ? $clog2(TILES) : 1;
   wire load_command = cmd_valid && cmd_code == `KUF_CMD_LOAD;
+  logic [`KUF_CMD_W-1:0] last_cmd;
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_cmd <= `KUF_CMD_NOP;
+    else if (cmd_valid) last_cmd <= cmd_code;
+  end
   logic [ACC_LATENCY-1:0] read_live;
   logic [`KUF_LAYER_W-1:0] read_layer[ACC_LATENCY];
   logic [`KUF_TILE_W-1:0] read_tile[ACC_LATENCY];
   logic seen[LAYERS][TILES];
   logic [ID_W-1:0] seen_root[LAYERS][TILES];
+  logic [`KUF_GROWTH_W-1:0] seen_growth[LAYERS][TILES];
   wire [LAYER_INDEX_W-1:0] answer_layer = read_layer[ACC_LATENCY-1][LAYER_INDEX_W-1:0];
   wire [TILE_INDEX_W-1:0] answer_tile = read_tile[ACC_LATENCY-1][TILE_INDEX_W-1:0];
-  wire [ID_W-1:0] answer_root = resp_root[1+`KUF_W_ROOT_LSB+:ID_W];
+  wire [ID_W-1:0] answer_root = resp_root[R_WORD+`KUF_W_ROOT_LSB+:ID_W];
+  wire [`KUF_GROWTH_W-1:0] answer_growth = resp_root[R_WORD+`KUF_W_GROWTH_LSB+:`KUF_GROWTH_W];
   wire answer = acc_resp_valid && read_live[ACC_LATENCY-1]
       && int'(read_layer[ACC_LATENCY-1]) < LAYERS && int'(read_tile[ACC_LATENCY-1]) < TILES;
 
@@ -237,6 +253,7 @@ module kuf_array_checker #(
       if (answer) begin
         seen[answer_layer][answer_tile] <= 1'b1;
         seen_root[answer_layer][answer_tile] <= answer_root;
+        seen_growth[answer_layer][answer_tile] <= answer_growth;
       end
     end
   end
@@ -246,6 +263,176 @@ module kuf_array_checker #(
       answer && seen[answer_layer][answer_tile] |-> answer_root <= seen_root[answer_layer][answer_tile])
   else $error("array: root of layer %0d tile %0d read as %0d after %0d", answer_layer, answer_tile,
               answer_root, seen_root[answer_layer][answer_tile]);
+
+  // Growth counts only rise between loads
+  a_growth_read_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer && seen[answer_layer][answer_tile] |-> answer_growth >= seen_growth[answer_layer][answer_tile])
+  else $error("array: growth of layer %0d tile %0d read as %0d after %0d", answer_layer, answer_tile,
+              answer_growth, seen_growth[answer_layer][answer_tile]);
+
+  // Edge rule at rest. From the first quiet cycle after a MERGE until the next
+  // LOAD, MERGE, GROW or parity toggle no growth count or full bit may change,
+  // so every read issued in that rest is checked against the edge rule and
+  // against the far end of each edge read earlier in the same rest. A read in
+  // the cycle of a command is left out, because the tile may apply either
+  // first. A neighbour port with no tile behind it (a code cut off by a small
+  // test array) is not checked. The weights, the layer count and the erasure
+  // image are taken at the window's LOAD.
+  localparam int WEIGHT_W = `KUF_WEIGHT_W;
+  localparam int DATA_COLS = 2 * SLOTS + 1;
+  localparam int DATA_BITS = (ROWS - 1) * DATA_COLS;
+  localparam int REST_SETTLE = LEVELS + `KUF_TILE_PIPE_DEPTH + 1 + CPL_DEPTH;
+
+  function automatic logic [WEIGHT_W-1:0] class_weight(input int edge_class);
+    return WEIGHT_W'(cfg_weights >> (edge_class * WEIGHT_W));
+  endfunction
+
+  logic [`KUF_LAYER_W-1:0] window_layers;
+  logic [WEIGHT_W-1:0] slot_weight[`KUF_CLASSES];
+  logic [DATA_BITS-1:0] erased[LAYERS];
+
+  always_ff @(posedge clk) begin
+    if (load_command) begin
+      window_layers <= cfg_layers;
+      slot_weight[0] <= cfg_basis ? class_weight(`KUF_CLASS_NESW) : class_weight(`KUF_CLASS_NWSE);
+      slot_weight[1] <= cfg_basis ? class_weight(`KUF_CLASS_NWSE) : class_weight(`KUF_CLASS_NESW);
+      slot_weight[2] <= class_weight(`KUF_CLASS_TIME);
+      slot_weight[3] <= class_weight(`KUF_CLASS_BOUNDARY);
+    end
+    if (load_valid && int'(load_layer) < LAYERS) erased[load_layer] <= load_erasure;
+  end
+
+  wire parity_toggle = acc_valid && acc_op == `KUF_ACC_TOGGLE_PAR;
+  wire store_command = cmd_valid && cmd_code inside {`KUF_CMD_LOAD, `KUF_CMD_MERGE, `KUF_CMD_GROW};
+  logic resting;
+  int unsigned rest_id;
+  int unsigned command_age;
+  logic [ACC_LATENCY-1:0] read_rest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resting <= 1'b0;
+      rest_id <= 0;
+      command_age <= 0;
+      read_rest <= '0;
+    end else begin
+      if (cmd_valid || parity_toggle) command_age <= 0;
+      else if (command_age < REST_SETTLE) command_age <= command_age + 1;
+      if (store_command || parity_toggle) begin
+        resting <= 1'b0;
+      end else if (!resting && last_cmd == `KUF_CMD_MERGE && command_age >= REST_SETTLE
+                   && !cpl_active && !token_valid) begin
+        resting <= 1'b1;
+        rest_id <= rest_id + 1;
+      end
+      read_rest <= {read_rest[ACC_LATENCY-2:0], is_read && resting && !cmd_valid && !parity_toggle};
+    end
+  end
+
+  // Words read in the current rest, tagged with its number
+  int unsigned rest_tag[LAYERS][TILES];
+  logic [`KUF_GROWTH_W-1:0] rest_growth[LAYERS][TILES];
+  logic [`KUF_FULL_W-1:0] rest_full[LAYERS][TILES];
+  logic rest_down[LAYERS][TILES];
+
+  wire [`KUF_FULL_W-1:0] answer_full = resp_root[R_WORD+`KUF_W_FULL_LSB+:`KUF_FULL_W];
+  wire answer_down = resp_root[R_DOWN_FULL];
+  wire [`KUF_PORTS-1:0] answer_edge = resp_root[R_ROLE_EDGE+:`KUF_PORTS];
+  wire [`KUF_PORTS-1:0] answer_boundary = resp_root[R_ROLE_BOUNDARY+:`KUF_PORTS];
+  wire rest_answer = answer && read_rest[ACC_LATENCY-1] && int'(answer_layer) < int'(window_layers);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int layer = 0; layer < LAYERS; layer++)
+        for (int tile = 0; tile < TILES; tile++) rest_tag[layer][tile] <= 0;
+    end else if (rest_answer) begin
+      rest_tag[answer_layer][answer_tile] <= rest_id;
+      rest_growth[answer_layer][answer_tile] <= answer_growth;
+      rest_full[answer_layer][answer_tile] <= answer_full;
+      rest_down[answer_layer][answer_tile] <= answer_down;
+    end
+  end
+
+  // Per port: full bit against the rule, and against the far end
+  logic [`KUF_PORTS-1:0] rule_bad;
+  logic [`KUF_PORTS-1:0] pair_bad;
+
+  always_comb begin
+    int layer;
+    int tile;
+    int row;
+    int slot;
+    int even;
+    int data_row;
+    int data_col;
+    int peer_row;
+    int peer_slot;
+    int peer;
+    logic erased_bit;
+    logic [3:0] sum;
+    rule_bad = '0;
+    pair_bad = '0;
+    data_row = 0;
+    data_col = 0;
+    peer_row = 0;
+    peer_slot = 0;
+    peer = 0;
+    erased_bit = 1'b0;
+    sum = '0;
+    layer = int'(answer_layer);
+    tile = int'(answer_tile);
+    row = tile / SLOTS;
+    slot = tile % SLOTS;
+    even = (row % 2 == 0) ? 1 : 0;
+    if (rest_answer) begin
+      for (int port = 0; port < LINKS; port++) begin
+        data_row = row - 1 + port / 2;
+        data_col = 2 * slot + even + port % 2;
+        erased_bit = (data_row >= 0 && data_row < ROWS - 1) ? erased[layer][data_row*DATA_COLS+data_col] : 1'b0;
+        peer_row = row - 1 + 2 * (port / 2);
+        peer_slot = slot - 1 + even + port % 2;
+        if (answer_edge[port] && answer_boundary[port]) begin
+          rule_bad[port] = answer_full[port] != (erased_bit || answer_growth >= slot_weight[3]);
+        end else if (answer_edge[port] && peer_row >= 0 && peer_row < ROWS && peer_slot >= 0
+                     && peer_slot < SLOTS) begin
+          peer = peer_row * SLOTS + peer_slot;
+          if (rest_tag[layer][peer] == rest_id) begin
+            sum = {1'b0, answer_growth} + {1'b0, rest_growth[layer][peer]};
+            pair_bad[port] = answer_full[port] != rest_full[layer][peer][LINKS-1-port];
+            rule_bad[port] = answer_full[port]
+                != (erased_bit || sum >= {1'b0, slot_weight[(port == 0 || port == 3) ? 0 : 1]});
+          end
+        end
+      end
+      if (answer_edge[`KUF_PORT_UP] && answer_boundary[`KUF_PORT_UP]) begin
+        rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != (answer_growth >= slot_weight[2]);
+      end else if (answer_edge[`KUF_PORT_UP] && layer + 1 < LAYERS) begin
+        if (rest_tag[layer+1][tile] == rest_id) begin
+          sum = {1'b0, answer_growth} + {1'b0, rest_growth[layer+1][tile]};
+          pair_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != rest_down[layer+1][tile];
+          rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != (sum >= {1'b0, slot_weight[2]});
+        end
+      end
+      if (answer_edge[`KUF_PORT_DOWN] && layer >= 1) begin
+        if (rest_tag[layer-1][tile] == rest_id) begin
+          sum = {1'b0, answer_growth} + {1'b0, rest_growth[layer-1][tile]};
+          pair_bad[`KUF_PORT_DOWN] = answer_down != rest_full[layer-1][tile][`KUF_PORT_UP];
+          rule_bad[`KUF_PORT_DOWN] = answer_down != (sum >= {1'b0, slot_weight[2]});
+        end
+      end
+    end
+  end
+
+  a_edge_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_answer |-> rule_bad == '0)
+  else $error("array: full bits of layer %0d tile %0d break the edge rule on ports %b (growth %0d, full %b, down %b)",
+              answer_layer, answer_tile, rule_bad, answer_growth, answer_full, answer_down);
+
+  a_edge_ends_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_answer |-> pair_bad == '0)
+  else $error("array: full bits of layer %0d tile %0d differ from the far ends on ports %b (full %b, down %b)",
+              answer_layer, answer_tile, pair_bad, answer_full, answer_down);
 
   // PEEL between a decode and the next LOAD. Without it the next MERGE was
   // seen to leave parity on roots that hold no defect, and the window manager
@@ -292,12 +479,6 @@ module kuf_array_checker #(
   // and its write-back cycle, and the completion tree. This is 7 cycles on the
   // 3x3x4 array, where it is proved, and only the tree depths change with size.
   localparam int LOAD_PEEL_BOUND = LEVELS + `KUF_TILE_PIPE_DEPTH + 1 + CPL_DEPTH;
-
-  logic [`KUF_CMD_W-1:0] last_cmd;
-  always_ff @(posedge clk) begin
-    if (!rst_n) last_cmd <= `KUF_CMD_NOP;
-    else if (cmd_valid) last_cmd <= cmd_code;
-  end
 
   a_load_peel_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -417,6 +598,10 @@ bind kuf_tile_array kuf_array_checker #(
     .LEVELS     (LEVELS),
     .NODES      (NODES),
     .RESP_W     (RESP_W),
+    .R_WORD     (R_WORD),
+    .R_DOWN_FULL(R_DOWN_FULL),
+    .R_ROLE_EDGE(R_ROLE_EDGE),
+    .R_ROLE_BOUNDARY(R_ROLE_BOUNDARY),
     .ACC_LATENCY(ACC_LATENCY),
     .ACC_DEPTH  (ACC_DEPTH),
     .CPL_DEPTH  (CPL_DEPTH),
@@ -428,7 +613,12 @@ bind kuf_tile_array kuf_array_checker #(
     .rst_n          (rst_n),
     .cmd_valid      (cmd_valid),
     .cmd_code       (cmd_code),
+    .cfg_layers     (cfg_layers),
+    .cfg_basis      (cfg_basis),
+    .cfg_weights    (cfg_weights),
     .load_valid     (load_valid),
+    .load_layer     (load_layer),
+    .load_erasure   (load_erasure),
     .acc_valid      (acc_valid),
     .acc_op         (acc_op),
     .acc_layer      (acc_layer),

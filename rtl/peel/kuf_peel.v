@@ -35,7 +35,7 @@ module kuf_peel #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KUF_WORD_W-1:0] resp_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `KUF_PORTS-1:0] resp_far_half,
+    input wire                   resp_down_full,
     input wire [ `KUF_PORTS-1:0] resp_far_visited,
     input wire [ `KUF_PORTS-1:0] resp_role_edge,
     input wire [ `KUF_PORTS-1:0] resp_role_boundary,
@@ -196,7 +196,7 @@ module kuf_peel #(
 
   // Response decode
   wire    [    `KUF_ID_W-1:0] resp_root;
-  wire    [   `KUF_PORTS-1:0] resp_half;
+  wire    [   `KUF_PORTS-1:0] resp_full;
   wire    [   `KUF_PORTS-1:0] resp_grown;
   wire    [   `KUF_PORTS-1:0] resp_cand;
   wire    [   `KUF_PORTS-1:0] resp_boundary_grown;
@@ -243,8 +243,8 @@ module kuf_peel #(
 
   // Response fields
   assign resp_root = resp_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
-  assign resp_half = resp_word[`KUF_W_HALF_MSB:`KUF_W_HALF_LSB];
-  assign resp_grown = resp_role_edge & resp_half & resp_far_half;
+  assign resp_full = {resp_down_full, resp_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]};
+  assign resp_grown = resp_role_edge & resp_full;
   assign resp_cand = resp_grown & ~resp_role_boundary & ~resp_far_visited;
   assign resp_boundary_grown = resp_grown & resp_role_boundary;
 
