@@ -19,8 +19,10 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kCtrl = 0x008, kStatus = 0x00c
                    kIrqMask = 0x010, kConfig = 0x014, kActive = 0x018, kRoundPeriod = 0x01c,
                    kWindows = 0x020, kClusters = 0x024, kGrowSteps = 0x028, kDropOvf = 0x02c,
                    kDropFrame = 0x030, kWorstCyc = 0x034, kWorstWin = 0x038,
-                   kObservables = 0x03c, kStagger = 0x040, kFrameSel = 0x044, kFrameData = 0x048;
+                   kObservables = 0x03c, kStagger = 0x040, kFrameSel = 0x044, kFrameData = 0x048,
+                   kWeights = 0x04c;
 constexpr uint32_t kConfigReset = 0x00022211;
+constexpr uint32_t kWeightsReset = 0x22222222;
 constexpr uint32_t kConfigFields = 0x1f | (0x3f << 8) | (3 << 16) | (1 << 20) | (1 << 21) |
                                    (3 << 24) | (1 << 28);
 constexpr int kWatchdog = 100000;
@@ -52,6 +54,27 @@ bool format_differs(uint32_t a, uint32_t b) {
          streams_of(a) != streams_of(b);
 }
 
+// WEIGHTS holds a 4-bit field per basis and class, and a set keeps the low
+// three bits of each (weight of field f at bits 3f + 2 : 3f)
+bool weights_valid(uint32_t staged) {
+  for (int f = 0; f < 8; ++f) {
+    uint32_t w = (staged >> (4 * f)) & 15;
+    if (w == 0 || w > 7) return false;
+  }
+  return true;
+}
+uint32_t set_weights(uint32_t staged) {
+  uint32_t packed = 0;
+  for (int f = 0; f < 8; ++f) packed |= ((staged >> (4 * f)) & 7) << (3 * f);
+  return packed;
+}
+uint32_t staged_of(uint32_t packed) {
+  uint32_t staged = 0;
+  for (int f = 0; f < 8; ++f) staged |= ((packed >> (3 * f)) & 7) << (4 * f);
+  return staged;
+}
+const uint32_t kUnitWeights = set_weights(kWeightsReset);
+
 bool config_valid(uint32_t set) {
   int d = distance_of(set), w = window_of(set);
   if (d % 2 == 0 || d < 3 || d > 17) return false;
@@ -79,10 +102,13 @@ uint32_t frame_word(int stream, int pauli, int word) {
 struct Model {
   uint32_t config = kConfigReset;
   uint32_t pending = kConfigReset;
+  uint32_t staged = kWeightsReset;
+  uint32_t pending_weights = kUnitWeights;
   bool pend_valid = false;
   bool pend_format = false;
   int epoch = 0;
   std::array<uint32_t, 4> table{kConfigReset, kConfigReset, kConfigReset, kConfigReset};
+  std::array<uint32_t, 4> weights{kUnitWeights, kUnitWeights, kUnitWeights, kUnitWeights};
   uint32_t sticky = 0, mask = 0, period = 575;
   int sel_word = 0, sel_pauli = 0, sel_stream = 0;
   uint32_t windows = 0, clusters = 0, grow = 0, ovf = 0, frame = 0, worst_cyc = 0, worst_win = 0;
@@ -122,6 +148,7 @@ class Bench {
   std::deque<uint32_t> read_addrs_;
   bool bready_ = true, rready_ = true;
   int writes_done_ = 0, reads_done_ = 0, refused_ = 0, opens_ = 0;
+  int weights_refused_ = 0, weights_opens_ = 0, weights_cancels_ = 0;
   int full_ = 0, cancels_ = 0, opens_with_write_ = 0, format_opens_ = 0;
   int pair_wait_ = 0;
   bool first_after_reset_ = false;
@@ -161,6 +188,8 @@ class Bench {
   }
   void read(uint32_t addr) { read_queue_.push_back(addr); }
   uint32_t random_config();
+  uint32_t random_weights();
+  void packets(int cycles);
   void check_outputs();
 };
 
@@ -187,6 +216,7 @@ uint32_t Bench::expected_read(uint32_t addr) const {
     case kFrameData:
       // The frame port answers one cycle after the selection it was given.
       return frame_word(model_prev_stream_, model_prev_pauli_, model_prev_word_);
+    case kWeights: return m_.staged;
     default: return 0;
   }
 }
@@ -212,8 +242,10 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
     CHECK(entry >= 0, "epoch opened while all four entries are in use (0x%x)", in_use_);
     if (entry < 0) entry = m_.epoch;
     if (entry != (m_.epoch + 1) % 4) opens_skipping_++;
+    if (m_.pending == m_.table[m_.epoch]) weights_opens_++;
     m_.epoch = entry;
     m_.table[m_.epoch] = m_.pending;
+    m_.weights[m_.epoch] = m_.pending_weights;
     m_.pend_valid = false;
     opens_++;
     if (m_.pend_format) format_opens_++;
@@ -224,15 +256,19 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
       case kConfig: {
         uint32_t set = merge_bytes(m_.config, data, strobes) & kConfigFields;
         uint32_t newest = m_.table[m_.epoch];
+        uint32_t weights = set_weights(m_.staged);
         bool format = format_differs(set, newest);
         // A first beat of this cycle comes before the write and holds the
         // entry it takes, which after an opening is the new newest.
         uint32_t carried = ev_.packet_start ? 1u << m_.epoch : 0;
         bool every_used = ((in_use_ | carried) & 15) == 15;
-        if (!config_valid(set)) {
+        if (!config_valid(set) || !weights_valid(m_.staged)) {
           bad = true;
           refused_++;
-        } else if (set == newest) {
+          if (config_valid(set)) weights_refused_++;
+        } else if (set == newest && weights == m_.weights[m_.epoch]) {
+          // A cancel of a set that differed from the newest in its weights only
+          if (m_.pend_valid && m_.pending == set) weights_cancels_++;
           m_.config = set;
           m_.pend_valid = false;
           cancels_++;
@@ -242,11 +278,13 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
         } else {
           m_.config = set;
           m_.pending = set;
+          m_.pending_weights = weights;
           m_.pend_valid = true;
           m_.pend_format = format;
         }
         break;
       }
+      case kWeights: m_.staged = merge_bytes(m_.staged, data, strobes); break;
       case kStatus: clear = merge_bytes(0, data, strobes) & 15; break;
       case kIrqMask: m_.mask = merge_bytes(m_.mask, data, strobes) & 15; break;
       case kCtrl: clear_counters = merge_bytes(0, data, strobes) & 1; break;
@@ -311,6 +349,34 @@ uint32_t Bench::random_config() {
     }
   }
   return set;
+}
+
+// Mostly valid weights, sometimes those of the newest epoch or the pending
+// set, sometimes one field out of range
+uint32_t Bench::random_weights() {
+  uint32_t staged = 0;
+  for (int f = 0; f < 8; ++f) staged |= (1u + pick(7)) << (4 * f);
+  double choice = uniform();
+  if (choice < 0.25) staged = staged_of(m_.weights[m_.epoch]);
+  else if (choice < 0.35) staged = staged_of(m_.pending_weights);
+  else if (choice < 0.45) staged = kWeightsReset;
+  if (uniform() < 0.15) {
+    static const uint32_t bad[] = {0, 8, 9, 12, 15};
+    int f = pick(8);
+    staged = (staged & ~(15u << (4 * f))) | (bad[pick(5)] << (4 * f));
+  }
+  return staged;
+}
+
+// A first beat in every cycle, opening a pending set as ingest would
+void Bench::packets(int cycles) {
+  double p_start = p_start_;
+  bool open_when_pending = open_when_pending_;
+  p_start_ = 1.0;
+  open_when_pending_ = true;
+  for (int i = 0; i < cycles; ++i) step();
+  p_start_ = p_start;
+  open_when_pending_ = open_when_pending;
 }
 
 void Bench::drive() {
@@ -440,6 +506,9 @@ void Bench::check_outputs() {
             top_->epoch_codecap == ((sel >> 20) & 1) && top_->epoch_erasure == erasure_of(sel) &&
             top_->epoch_logical == ((sel >> 28) & 1),
         "epoch %d table entry", top_->epoch_sel);
+  CHECK(top_->epoch_weights == m_.weights[top_->epoch_sel],
+        "epoch %d weights 0x%06x, expected 0x%06x", top_->epoch_sel, top_->epoch_weights,
+        m_.weights[top_->epoch_sel]);
   CHECK(top_->round_period == (m_.period ? m_.period : 1), "round_period %u, expected %u",
         top_->round_period, m_.period ? m_.period : 1);
   CHECK(top_->frame_rd_stream == (uint32_t)m_.sel_stream &&
@@ -797,20 +866,187 @@ int Bench::run() {
         "set refused without a first beat in its cycle");
   in_use_ = 0;
 
+  // Weights: reset value, and every bit stored and read back, strobes honoured
+  reset(3, true);
+  p_event_ = 0.0;
+  in_use_ = 0;
+  open_when_pending_ = false;
+  start_at_write_ = false;
+  read(kWeights);
+  write(kWeights, 0xffffffff);
+  read(kWeights);
+  write(kWeights, 0x80000001);
+  read(kWeights);
+  write(kWeights, 0x12345678, 0x6);
+  read(kWeights);
+  for (uint32_t addr : {kConfig, kActive, kStatus}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.staged == 0x80345601 && !m_.pend_valid && m_.epoch == 0,
+        "model WEIGHTS 0x%08x after the writes", m_.staged);
+  for (int i = 0; i < 6; ++i) {
+    uint32_t value = rng_();
+    write(kWeights, value);
+    read(kWeights);
+  }
+  idle_until_quiet();
+
+  // A field of 0, 8 or 15 in any position refuses the next CONFIG write,
+  // which changes nothing, also while a set is pending
+  const uint32_t weights_3 = 0x33333333;
+  int weights_refused = weights_refused_;
+  write(kIrqMask, 4);
+  write(kWeights, weights_3);
+  write(kConfig, window24);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pending == window24 && m_.pending_weights == set_weights(weights_3),
+        "valid weights not taken into the pending set");
+  for (int f = 0; f < 8; ++f) {
+    for (uint32_t value : {0u, 8u, 15u}) {
+      write(kWeights, (weights_3 & ~(15u << (4 * f))) | (value << (4 * f)));
+      write(kConfig, f % 2 ? window20 : window22);
+      for (uint32_t addr : {kStatus, kConfig, kActive, kWeights}) read(addr);
+      write(kStatus, 4);
+      read(kStatus);
+    }
+  }
+  idle_until_quiet();
+  CHECK(weights_refused_ == weights_refused + 24 && m_.pend_valid && m_.pending == window24 &&
+            m_.pending_weights == set_weights(weights_3) && m_.config == window24,
+        "%d of 24 sets with a bad field refused", weights_refused_ - weights_refused);
+  packets(2);
+  CHECK(m_.epoch == 1 && m_.table[1] == window24 && m_.weights[1] == set_weights(weights_3) &&
+            !m_.pend_valid,
+        "pending set with weights 3 not opened after the refusals");
+
+  // A WEIGHTS write alone changes nothing used, however many packets follow
+  write(kWeights, 0x77777777);
+  for (uint32_t addr : {kStatus, kConfig, kActive, kWeights}) read(addr);
+  idle_until_quiet();
+  packets(8);
+  CHECK(!m_.pend_valid && m_.epoch == 1 && m_.weights[1] == set_weights(weights_3),
+        "a WEIGHTS write without CONFIG changed the epochs");
+
+  // The same CONFIG with other weights opens an epoch at the next packet, and
+  // the set equal to the newest, weights included, opens nothing
+  int opens = weights_opens_;
+  write(kConfig, window24);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && !m_.pend_format && m_.pending_weights == set_weights(0x77777777) &&
+            m_.epoch == 1,
+        "a weights change alone not pending");
+  packets(1);
+  CHECK(m_.epoch == 2 && m_.table[2] == window24 && m_.weights[2] == set_weights(0x77777777) &&
+            weights_opens_ == opens + 1 && !m_.pend_valid,
+        "a weights change alone did not open at the next packet");
+  write(kConfig, window24);
+  for (uint32_t addr : {kStatus, kConfig}) read(addr);
+  idle_until_quiet();
+  packets(4);
+  CHECK(m_.epoch == 2 && !m_.pend_valid, "the newest set with its weights opened an epoch");
+  // A pending weights change is cancelled by the newest set written again
+  write(kWeights, 0x12345671);
+  write(kConfig, window24);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.pend_valid, "weights 0x12345671 not pending");
+  int weight_cancels = weights_cancels_;
+  write(kWeights, 0x77777777);
+  write(kConfig, window24);
+  read(kStatus);
+  idle_until_quiet();
+  packets(4);
+  CHECK(!m_.pend_valid && m_.epoch == 2 && weights_cancels_ == weight_cancels + 1,
+        "the newest set did not cancel a pending weights change");
+  // The same weights under another CONFIG differ from the newest set
+  write(kConfig, window22);
+  read(kStatus);
+  idle_until_quiet();
+  packets(1);
+  CHECK(m_.epoch == 3 && m_.table[3] == window22 && m_.weights[3] == set_weights(0x77777777),
+        "a CONFIG change with the staged weights unchanged did not open");
+
+  // Write order CONFIG, packet, WEIGHTS, CONFIG: the first packet opens the
+  // first CONFIG with the weights staged before it, the WEIGHTS write waits
+  // for the second CONFIG, and the packet after that opens both
+  reset(3, true);
+  p_event_ = 0.0;
+  write(kConfig, window20);
+  idle_until_quiet();
+  packets(1);
+  CHECK(m_.epoch == 1 && m_.table[1] == window20 && m_.weights[1] == kUnitWeights,
+        "CONFIG before the packet not opened with the staged weights");
+  write(kWeights, 0x74777477);
+  idle_until_quiet();
+  packets(3);
+  CHECK(m_.epoch == 1 && !m_.pend_valid, "WEIGHTS alone opened an epoch");
+  write(kConfig, window20);
+  idle_until_quiet();
+  packets(1);
+  CHECK(m_.epoch == 2 && m_.table[2] == window20 && m_.weights[2] == set_weights(0x74777477),
+        "CONFIG after WEIGHTS did not open the weights");
+  // CONFIG, WEIGHTS, packet: the packet sees the CONFIG with the weights
+  // that were staged when it was written, never half of the later set
+  write(kConfig, window18);
+  write(kWeights, 0x11111111);
+  idle_until_quiet();
+  packets(1);
+  CHECK(m_.epoch == 3 && m_.table[3] == window18 && m_.weights[3] == set_weights(0x74777477),
+        "a WEIGHTS write after CONFIG reached the pending set");
+  write(kConfig, window18);
+  idle_until_quiet();
+  packets(1);
+  CHECK(m_.epoch == 0 && m_.table[0] == window18 && m_.weights[0] == set_weights(0x11111111),
+        "weights 1 not opened in entry 0");
+  for (uint32_t addr : {kStatus, kConfig, kActive, kWeights}) read(addr);
+  idle_until_quiet();
+
+  // Weights refused while every entry is in use take EPOCH_FULL, and bad
+  // weights take BAD_CONFIG first
+  int full_before = full_;
+  in_use_ = 0xf;
+  write(kWeights, 0x77777777);
+  write(kConfig, window18);
+  read(kStatus);
+  write(kWeights, 0x77707777);
+  write(kConfig, window18);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(full_ == full_before + 1 && weights_refused_ == weights_refused + 25 && !m_.pend_valid &&
+            (m_.sticky & 12) == 12,
+        "weights change with every entry in use: %d full, %d refused", full_ - full_before,
+        weights_refused_ - weights_refused);
+  in_use_ = 0;
+  write(kWeights, 0x77777777);
+  write(kConfig, window18);
+  write(kWeights, 0x11111111);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pending_weights == set_weights(0x77777777),
+        "weights 7 not pending once an entry is free");
+  write(kConfig, window18);
+  read(kStatus);
+  idle_until_quiet();
+  packets(2);
+  CHECK(!m_.pend_valid && m_.epoch == 0 && m_.weights[0] == set_weights(0x11111111),
+        "the newest weights restaged did not cancel the pending set");
+
   // Random traffic with events, first beats and epoch openings
   p_event_ = 0.1;
   p_switch_ = 0.05;
   p_in_use_change_ = 0.05;
   p_start_ = 0.05;
   carry_use_ = true;
-  static const uint32_t writable[] = {kCtrl,   kStatus,   kIrqMask, kConfig, kRoundPeriod,
-                                      kFrameSel, kId,     kWindows, 0x04c,   0x002};
+  static const uint32_t writable[] = {kCtrl,     kStatus, kIrqMask, kConfig, kRoundPeriod,
+                                      kFrameSel, kId,     kWindows, kWeights, kWeights,
+                                      0x050,     0x002};
   for (int phase = 0; phase < 3; ++phase) {
     for (int i = 0; i < 1500; ++i) {
       if (uniform() < 0.5) {
-        uint32_t addr = writable[pick(10)];
+        uint32_t addr = writable[pick(12)];
         uint32_t data = rng_();
-        if (addr == kConfig) data = random_config();
+        if (addr == kConfig) data = uniform() < 0.15 ? m_.table[m_.epoch] : random_config();
+        if (addr == kWeights) data = random_weights();
         if (addr == kCtrl) data = uniform() < 0.1 ? 1 : 0;
         if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 15 : 0xffffffff);
         if (addr == kRoundPeriod && uniform() < 0.2) data = 0;
@@ -837,13 +1073,18 @@ int Bench::run() {
       idle_until_quiet();
     }
   }
-  std::printf("  %d writes, %d reads, %d invalid sets, %d refused for a full table, %d cancels, "
-              "%d openings (%d format, %d with a write, %d past a used entry), %llu cycles\n",
-              writes_done_, reads_done_, refused_, full_, cancels_, opens_, format_opens_,
-              opens_with_write_, opens_skipping_, (unsigned long long)cycle);
+  std::printf("  %d writes, %d reads, %d invalid sets (%d for weights), %d refused for a full "
+              "table, %d cancels, %d openings (%d format, %d weights only, %d with a write, %d "
+              "past a used entry), %llu cycles\n",
+              writes_done_, reads_done_, refused_, weights_refused_, full_, cancels_, opens_,
+              format_opens_, weights_opens_, opens_with_write_, opens_skipping_,
+              (unsigned long long)cycle);
   CHECK(opens_ > 5 && format_opens_ > 0 && opens_with_write_ > 3, "too few epoch openings");
   CHECK(full_ > 3 && cancels_ > 2, "too few refusals for a full table or cancels");
   CHECK(opens_skipping_ > 3, "only %d openings past a used entry", opens_skipping_);
+  CHECK(weights_refused_ > 30 && weights_opens_ > 5 && weights_cancels_ > 1,
+        "too few refusals (%d), openings (%d) or cancels (%d) for weights", weights_refused_,
+        weights_opens_, weights_cancels_);
   return failures;
 }
 

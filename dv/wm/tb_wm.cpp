@@ -33,6 +33,14 @@ constexpr int kCmdLoad = 1, kCmdMerge = 2, kCmdOdd = 3, kCmdGrow = 4, kCmdPeel =
 constexpr int kAccTogglePar = 3;
 constexpr int kBasisX = 0, kBasisZ = 1, kBasisBoth = 2;
 
+// Eight 3-bit weights of an epoch, field 4 * basis + class at bits 3f + 2 : 3f
+uint32_t pack_weights(const std::vector<int>& x, const std::vector<int>& z) {
+  uint32_t packed = 0;
+  for (int c = 0; c < 4; ++c) packed |= (x[c] & 7u) << (3 * c) | (z[c] & 7u) << (3 * (4 + c));
+  return packed;
+}
+const uint32_t kUnitWeights = pack_weights({2, 2, 2, 2}, {2, 2, 2, 2});
+
 // Array depths the design is built with (the build passes the same values as parameters)
 #ifndef WM_CMD_DEPTH
 #define WM_CMD_DEPTH 4
@@ -50,6 +58,7 @@ struct Epoch {
   bool codecap = false;
   bool erasure = false;
   bool logical = false;
+  uint32_t weights = kUnitWeights;
 };
 
 struct Round {
@@ -146,6 +155,7 @@ class Bench {
   bool hold_at_final = false;        // the hold waits for a final window holding every
                                      // unreleased round of an epoch that no new round carries
   bool require_multi_epoch = false;  // a window whose rounds carry several epochs must be seen
+  bool require_weights = false;      // weighted, split-basis and weights-only windows must be seen
 
   int required_load_classes = 0;     // bit c: a window of load class c must be seen
 
@@ -298,6 +308,13 @@ class Bench {
   std::vector<Beat> beats_;
   int cfg_distance_ = 0, cfg_layers_ = 0, cfg_commit_ = 0;
   bool cfg_final_ = false, cfg_time_ = false;
+  int cfg_basis_ = 0;
+  uint32_t cfg_weights_ = 0;
+  int weighted_windows_ = 0;      // decodes under weights other than all 2
+  int split_basis_windows_ = 0;   // Z decodes whose weights differ from the X weights
+  int weights_only_changes_ = 0;  // windows whose epoch differs from the last only in weights
+  Epoch last_setting_[kStreams];
+  bool last_setting_valid_[kStreams] = {};
   int grow_target_ = 0, grows_seen_ = 0, grow_pulses_ = 0;
   std::vector<Activity> activity_;
   std::deque<TokenPlan> token_plan_;
@@ -420,6 +437,7 @@ class Bench {
     dut_->epoch_codecap = e.codecap;
     dut_->epoch_erasure = e.erasure;
     dut_->epoch_logical = e.logical;
+    dut_->epoch_weights = e.weights;
   }
 
   void settle() {
@@ -655,6 +673,7 @@ class Bench {
       fail("descriptor for an unused stream");
       return;
     }
+    const bool second_basis = second_pending_[s];
     if (second_pending_[s]) {
       Window want = pending_second_[s];
       second_pending_[s] = false;
@@ -700,6 +719,28 @@ class Bench {
     }
     int epoch = rounds_[s].at(got.first).epoch;
     if (cfg_time_ != !window_setting_[s].codecap) fail("cfg_time_edges wrong");
+    // Basis and the four class weights of that basis, from the window's epoch
+    uint32_t want_weights = (window_setting_[s].weights >> (got.basis == kBasisZ ? 12 : 0)) & 0xfff;
+    if (cfg_basis_ != (got.basis == kBasisZ ? 1 : 0)) fail("cfg_basis wrong");
+    if (cfg_weights_ != want_weights) {
+      char text[120];
+      std::snprintf(text, sizeof text, "cfg_weights 0x%03x, want 0x%03x (basis %d)", cfg_weights_,
+                    want_weights, got.basis);
+      fail(text);
+    }
+    if (want_weights != (kUnitWeights & 0xfff)) weighted_windows_++;
+    if (got.basis == kBasisZ && (window_setting_[s].weights >> 12) != (window_setting_[s].weights & 0xfff))
+      split_basis_windows_++;
+    if (!second_basis) {
+      const Epoch& a = window_setting_[s];
+      const Epoch& b = last_setting_[s];
+      if (last_setting_valid_[s] && a.weights != b.weights && a.distance == b.distance &&
+          a.window == b.window && a.basis == b.basis && a.codecap == b.codecap &&
+          a.erasure == b.erasure && a.logical == b.logical)
+        weights_only_changes_++;
+      last_setting_[s] = a;
+      last_setting_valid_[s] = true;
+    }
     // Loaded layers
     if ((int)beats_.size() != got.layers) {
       fail("load beats " + std::to_string(beats_.size()) + " for " + std::to_string(got.layers) +
@@ -813,6 +854,8 @@ class Bench {
         cfg_commit_ = dut_->cfg_commit_layers;
         cfg_final_ = dut_->cfg_final;
         cfg_time_ = dut_->cfg_time_edges;
+        cfg_basis_ = dut_->cfg_basis;
+        cfg_weights_ = dut_->cfg_weights;
         grow_target_ = pick(0, max_grow);
         grows_seen_ = 0;
         grow_pulses_ = 0;
@@ -1041,7 +1084,8 @@ class Bench {
     }
     if (dut_->cmd_valid) on_command(dut_->cmd_code);
     if (phase_ != Phase::Idle && phase_ != Phase::Load) {
-      if (dut_->cfg_layers != cfg_layers_ || dut_->cfg_distance != cfg_distance_)
+      if (dut_->cfg_layers != cfg_layers_ || dut_->cfg_distance != cfg_distance_ ||
+          dut_->cfg_basis != cfg_basis_ || dut_->cfg_weights != cfg_weights_)
         fail("configuration changed inside a window");
     }
 
@@ -1148,6 +1192,13 @@ class Bench {
                 (unsigned long long)epochs_freed_, (unsigned long long)held_after_release_);
     if (require_multi_epoch && multi_epoch_windows_ == 0)
       fail("no window had rounds of several epochs");
+    std::printf("[%s seed %u] %d weighted decodes, %d Z decodes with weights of their own, %d "
+                "windows after a change of weights alone\n",
+                name_.c_str(), seed_, weighted_windows_, split_basis_windows_,
+                weights_only_changes_);
+    if (require_weights &&
+        (weighted_windows_ == 0 || split_basis_windows_ == 0 || weights_only_changes_ == 0))
+      fail("weighted windows, Z weights or a change of weights alone not seen");
     if (hold_at_final && !hold_started_) fail("the output hold never found its final window");
     if (sent_hold_cycles > 0 && held_after_release_ == 0)
       fail("the held output never kept an epoch in use past the release of its rounds");
@@ -1202,9 +1253,11 @@ class Bench {
 int run_small(uint32_t seed, int streams) {
   Bench bench(seed, "small" + std::to_string(streams));
   bench.settings = {{9, 18, kBasisBoth, false, false, false},
-                    {5, 10, kBasisX, false, true, true},
-                    {7, 6, kBasisZ, true, true, false},
-                    {3, 2, kBasisBoth, false, true, false}};
+                    {5, 10, kBasisX, false, true, true, pack_weights({1, 7, 3, 5}, {2, 2, 2, 2})},
+                    {7, 6, kBasisZ, true, true, false, pack_weights({2, 2, 2, 2}, {6, 1, 7, 4})},
+                    {3, 2, kBasisBoth, false, true, false, pack_weights({7, 7, 4, 7}, {3, 5, 1, 6})},
+                    {9, 18, kBasisBoth, false, false, false,
+                     pack_weights({7, 7, 4, 7}, {7, 7, 4, 7})}};
   bench.open_rate = 0.02;
   bench.switch_rate = 0.7;
   bench.streams = streams;
@@ -1220,16 +1273,22 @@ int run_epoch_mix(uint32_t seed, int streams) {
   // epoch entries are reused; 600 rounds a stream wrap the round count of the
   // epoch tracking more than twice
   Bench bench(seed, "epoch_mix" + std::to_string(streams));
+  // Two sets differ from the first in their weights alone
   bench.settings = {{9, 18, kBasisBoth, false, true, false},
                     {9, 10, kBasisX, false, true, true},
-                    {9, 34, kBasisZ, true, true, false},
+                    {9, 34, kBasisZ, true, true, false, pack_weights({2, 2, 2, 2}, {5, 3, 7, 1})},
                     {9, 4, kBasisBoth, false, true, true},
-                    {9, 12, kBasisX, true, true, false}};
+                    {9, 12, kBasisX, true, true, false},
+                    {9, 18, kBasisBoth, false, true, false,
+                     pack_weights({1, 2, 3, 4}, {5, 6, 7, 1})},
+                    {9, 18, kBasisBoth, false, true, false,
+                     pack_weights({7, 7, 4, 7}, {7, 7, 4, 7})}};
   bench.open_rate = 0.15;
   bench.streams = streams;
   bench.rounds_per_stream = 600;
   bench.max_run = 80;
   bench.require_multi_epoch = true;
+  bench.require_weights = true;
   return bench.run();
 }
 
@@ -1255,7 +1314,8 @@ int run_held_output(uint32_t seed) {
 int run_large(uint32_t seed) {
   Bench bench(seed, "large");
   bench.settings = {{17, 34, kBasisBoth, false, false, false},
-                    {17, 34, kBasisBoth, false, true, false},
+                    {17, 34, kBasisBoth, false, true, false,
+                     pack_weights({4, 6, 2, 7}, {6, 4, 2, 7})},
                     {13, 26, kBasisZ, false, true, false},
                     {11, 12, kBasisBoth, true, false, true}};
   bench.open_rate = 0.02;

@@ -46,7 +46,16 @@ module kuf_csr_checker (
     input logic [            `KUF_AXIL_DATA_W-1:0] config_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] active_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] pending_reg,
-    input logic [`KUF_EPOCHS*`KUF_AXIL_DATA_W-1:0] epoch_table_reg
+    input logic [`KUF_EPOCHS*`KUF_AXIL_DATA_W-1:0] epoch_table_reg,
+
+    input logic                                      write_weights,
+    input logic                                      config_refused,
+    input logic                                      weights_ok,
+    input logic [              `KUF_AXIL_DATA_W-1:0] weights_reg,
+    input logic [            `KUF_ALL_WEIGHTS_W-1:0] staged_weights,
+    input logic [            `KUF_ALL_WEIGHTS_W-1:0] active_weights_reg,
+    input logic [            `KUF_ALL_WEIGHTS_W-1:0] pending_weights_reg,
+    input logic [`KUF_EPOCHS*`KUF_ALL_WEIGHTS_W-1:0] weight_table_reg
 );
 
   localparam DATA_W = `KUF_AXIL_DATA_W;
@@ -54,7 +63,31 @@ module kuf_csr_checker (
       ({{(DATA_W - 5) {1'b0}}, 5'h1f} << `KUF_CFG_DIST_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB);
+  localparam WEIGHTS_W = `KUF_ALL_WEIGHTS_W;
+  localparam FIELDS = 2 * `KUF_CLASSES;
 
+  // Staged weights as a set holds them, and whether every field is 1 to 7
+  logic [WEIGHTS_W-1:0] staged;
+  logic staged_valid;
+  always_comb begin
+    staged_valid = 1'b1;
+    for (int f = 0; f < FIELDS; f++) begin
+      staged[f*`KUF_WEIGHT_W+:`KUF_WEIGHT_W] = weights_reg[f*`KUF_WEIGHTS_FIELD_W+:`KUF_WEIGHT_W];
+      if (weights_reg[f*`KUF_WEIGHTS_FIELD_W+:`KUF_WEIGHTS_FIELD_W] == '0 ||
+          weights_reg[f*`KUF_WEIGHTS_FIELD_W+:`KUF_WEIGHTS_FIELD_W] > 4'd7) begin
+        staged_valid = 1'b0;
+      end
+    end
+  end
+
+  // Every weight in the table, of open and unopened entries alike, is 1 to 7
+  logic table_weights_valid;
+  always_comb begin
+    table_weights_valid = 1'b1;
+    for (int w = 0; w < `KUF_EPOCHS * FIELDS; w++) begin
+      if (weight_table_reg[w*`KUF_WEIGHT_W+:`KUF_WEIGHT_W] == '0) table_weights_valid = 1'b0;
+    end
+  end
 
   // Requests hold until taken (the master's duty)
   a_aw_hold :
@@ -135,21 +168,29 @@ module kuf_csr_checker (
       epoch_table_reg
   ) && $stable(
       active_reg
+  ) && $stable(
+      weight_table_reg
+  ) && $stable(
+      active_weights_reg
   ));
 
   a_open_takes_pending :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_open |=> active_reg == $past(
       pending_reg
+  ) && active_weights_reg == $past(
+      pending_weights_reg
   ));
 
   a_active_newest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_reg == epoch_table_reg[fmt_epoch*DATA_W+:DATA_W]);
+      active_reg == epoch_table_reg[fmt_epoch*DATA_W+:DATA_W] &&
+      active_weights_reg == weight_table_reg[fmt_epoch*WEIGHTS_W+:WEIGHTS_W]);
 
-  // A pending set always differs from the newest epoch, and pend_format
-  // tells whether it differs in a format field
+  // A pending set always differs from the newest epoch, weights included,
+  // and pend_format tells whether it differs in a format field
   a_pending_differs :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> pending_reg != active_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid |-> {pending_reg, pending_weights_reg} != {active_reg, active_weights_reg});
 
   a_pending_format :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,7 +250,58 @@ module kuf_csr_checker (
       config_taken && !written_same |=> pend_valid && pending_reg == config_reg);
 
   a_pending_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) !config_taken |=> $stable(pending_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) !config_taken |=> $stable(
+      pending_reg
+  ) && $stable(
+      pending_weights_reg
+  ));
+
+  // Weights: WEIGHTS only stages, a CONFIG write takes the staged weights
+  // whole, and a field of 0 or 8 and above refuses it
+  a_weights_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weights_ok == staged_valid && staged_weights == staged);
+
+  a_staging_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_weights |=> $stable(weights_reg));
+
+  a_staging_only :
+  assert property (@(posedge clk) disable iff (!rst_n) write_weights |=> $stable(
+      config_reg
+  ) && $stable(
+      pending_reg
+  ) && $stable(
+      pending_weights_reg
+  ) && pend_valid == $past(
+      pend_valid && !epoch_open
+  ));
+
+  a_weights_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_config && !staged_valid |-> config_refused && !config_taken && !config_full);
+
+  a_refused_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n) config_refused |=> $stable(
+      config_reg
+  ) && $stable(
+      pending_reg
+  ) && $stable(
+      pending_weights_reg
+  ) && sticky_reg[`KUF_ST_BAD_CONFIG]);
+
+  a_pends_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_taken && !written_same |=> pending_weights_reg == $past(
+      staged
+  ));
+
+  a_equal_weights :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      config_taken && written_same |-> staged == (epoch_open ? pending_weights_reg :
+                                                                active_weights_reg));
+
+  a_table_weights :
+  assert property (@(posedge clk) disable iff (!rst_n) table_weights_valid);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(sticky_reg & irq_mask_reg));
@@ -226,45 +318,53 @@ module kuf_csr_checker (
 endmodule
 
 bind kuf_csr kuf_csr_checker u_csr_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .irq            (irq),
-    .epoch_open     (epoch_open),
-    .pend_valid     (pend_valid),
-    .pend_format    (pend_format),
-    .epoch_free     (epoch_free),
-    .epoch_next     (epoch_next),
-    .packet_start   (packet_start),
-    .epoch_in_use   (epoch_in_use),
-    .fmt_epoch      (fmt_epoch),
-    .write_now      (write_now),
-    .bvalid_reg     (bvalid_reg),
-    .w_strb_reg     (w_strb_reg),
-    .sticky_reg     (sticky_reg),
-    .irq_mask_reg   (irq_mask_reg),
-    .write_config   (write_config),
-    .config_full    (config_full),
-    .config_taken   (config_taken),
-    .written_same   (written_same),
-    .written_format (written_format),
-    .entry_full     (entry_full),
-    .config_reg     (config_reg),
-    .active_reg     (active_reg),
-    .pending_reg    (pending_reg),
-    .epoch_table_reg(epoch_table_reg)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axil_awaddr      (s_axil_awaddr),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wdata       (s_axil_wdata),
+    .s_axil_wstrb       (s_axil_wstrb),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_araddr      (s_axil_araddr),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .irq                (irq),
+    .epoch_open         (epoch_open),
+    .pend_valid         (pend_valid),
+    .pend_format        (pend_format),
+    .epoch_free         (epoch_free),
+    .epoch_next         (epoch_next),
+    .packet_start       (packet_start),
+    .epoch_in_use       (epoch_in_use),
+    .fmt_epoch          (fmt_epoch),
+    .write_now          (write_now),
+    .bvalid_reg         (bvalid_reg),
+    .w_strb_reg         (w_strb_reg),
+    .sticky_reg         (sticky_reg),
+    .irq_mask_reg       (irq_mask_reg),
+    .write_config       (write_config),
+    .config_full        (config_full),
+    .config_taken       (config_taken),
+    .written_same       (written_same),
+    .written_format     (written_format),
+    .entry_full         (entry_full),
+    .config_reg         (config_reg),
+    .active_reg         (active_reg),
+    .pending_reg        (pending_reg),
+    .epoch_table_reg    (epoch_table_reg),
+    .write_weights      (write_weights),
+    .config_refused     (config_refused),
+    .weights_ok         (weights_ok),
+    .weights_reg        (weights_reg),
+    .staged_weights     (staged_weights),
+    .active_weights_reg (active_weights_reg),
+    .pending_weights_reg(pending_weights_reg),
+    .weight_table_reg   (weight_table_reg)
 );

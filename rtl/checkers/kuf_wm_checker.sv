@@ -8,44 +8,46 @@ module kuf_wm_checker #(
     parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
     parameter CPL_DEPTH  = 4
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     rnd_valid,
-    input wire [`KUF_STREAM_W-1:0] rnd_stream,
-    input wire                     rnd_eor,
-    input wire [ `KUF_EPOCH_W-1:0] rnd_epoch,
-    input wire                     eor_mark_valid,
-    input wire [`KUF_STREAM_W-1:0] eor_mark_stream,
-    input wire                     rel_valid,
-    input wire [`KUF_STREAM_W-1:0] rel_stream,
-    input wire [ `KUF_LAYER_W-1:0] rel_count,
-    input wire                     wb_done,
-    input wire [`KUF_STREAM_W-1:0] wb_done_stream,
-    input wire [ `KUF_BASIS_W-1:0] wb_done_basis,
-    input wire [  `KUF_EPOCHS-1:0] epoch_in_use,
-    input wire                     sent_valid,
-    input wire [`KUF_STREAM_W-1:0] sent_stream,
-    input wire [   `KUF_SEQ_W-1:0] sent_seq,
-    input wire                     desc_valid,
-    input wire                     desc_ready,
-    input wire [`KUF_STREAM_W-1:0] desc_stream,
-    input wire [ `KUF_BASIS_W-1:0] desc_basis,
-    input wire                     desc_last_basis,
-    input wire [   `KUF_SEQ_W-1:0] desc_first_seq,
-    input wire [ `KUF_LAYER_W-1:0] desc_layers,
-    input wire [ `KUF_LAYER_W-1:0] desc_commit_layers,
-    input wire                     desc_final,
-    input wire                     cmd_valid,
-    input wire [   `KUF_CMD_W-1:0] cmd_code,
-    input wire                     acc_valid,
-    input wire [`KUF_ACC_OP_W-1:0] acc_op,
-    input wire                     peel_mode,
-    input wire                     token_valid,
-    input wire                     token_busy,
-    input wire                     cpl_active,
-    input wire                     phase_done,
-    input wire                     peel_start,
-    input wire                     peel_done
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            rnd_valid,
+    input wire [       `KUF_STREAM_W-1:0] rnd_stream,
+    input wire                            rnd_eor,
+    input wire [        `KUF_EPOCH_W-1:0] rnd_epoch,
+    input wire                            eor_mark_valid,
+    input wire [       `KUF_STREAM_W-1:0] eor_mark_stream,
+    input wire                            rel_valid,
+    input wire [       `KUF_STREAM_W-1:0] rel_stream,
+    input wire [        `KUF_LAYER_W-1:0] rel_count,
+    input wire                            wb_done,
+    input wire [       `KUF_STREAM_W-1:0] wb_done_stream,
+    input wire [        `KUF_BASIS_W-1:0] wb_done_basis,
+    input wire [         `KUF_EPOCHS-1:0] epoch_in_use,
+    input wire                            sent_valid,
+    input wire [       `KUF_STREAM_W-1:0] sent_stream,
+    input wire [          `KUF_SEQ_W-1:0] sent_seq,
+    input wire                            desc_valid,
+    input wire                            desc_ready,
+    input wire [       `KUF_STREAM_W-1:0] desc_stream,
+    input wire [        `KUF_BASIS_W-1:0] desc_basis,
+    input wire                            desc_last_basis,
+    input wire [          `KUF_SEQ_W-1:0] desc_first_seq,
+    input wire [        `KUF_LAYER_W-1:0] desc_layers,
+    input wire [        `KUF_LAYER_W-1:0] desc_commit_layers,
+    input wire                            desc_final,
+    input wire                            cmd_valid,
+    input wire [          `KUF_CMD_W-1:0] cmd_code,
+    input wire                            acc_valid,
+    input wire [       `KUF_ACC_OP_W-1:0] acc_op,
+    input wire                            peel_mode,
+    input wire                            token_valid,
+    input wire                            token_busy,
+    input wire                            cpl_active,
+    input wire                            phase_done,
+    input wire                            peel_start,
+    input wire                            peel_done,
+    input wire                            cfg_basis,
+    input wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights
 );
 
   localparam STREAMS = `KUF_STREAMS;
@@ -304,6 +306,44 @@ module kuf_wm_checker #(
   peel_done_in_peel :
   assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> peel_mode);
 
+  // Basis and weights hold from LOAD to the end of the peel, match the
+  // descriptor, and every weight the array gets is 1 to 7
+  logic decode_open;
+  logic weights_nonzero;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decode_open <= 1'b0;
+    end else if (cmd_valid && cmd_code == `KUF_CMD_LOAD) begin
+      decode_open <= 1'b1;
+    end else if (peel_done) begin
+      decode_open <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    weights_nonzero = 1'b1;
+    for (int c = 0; c < `KUF_CLASSES; c++) begin
+      if (cfg_weights[c*`KUF_WEIGHT_W+:`KUF_WEIGHT_W] == '0) weights_nonzero = 1'b0;
+    end
+  end
+
+  cfg_weights_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decode_open || (cmd_valid && cmd_code == `KUF_CMD_LOAD)) && !peel_done |=> $stable(
+      cfg_basis
+  ) && $stable(
+      cfg_weights
+  ));
+
+  cfg_basis_of_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> cfg_basis == (desc_basis == `KUF_BASIS_Z));
+
+  cfg_weights_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_code == `KUF_CMD_LOAD |-> weights_nonzero);
+
 endmodule
 
 bind kuf_window_manager kuf_wm_checker #(
@@ -349,5 +389,7 @@ bind kuf_window_manager kuf_wm_checker #(
     .cpl_active        (cpl_active),
     .phase_done        (phase_done),
     .peel_start        (peel_start),
-    .peel_done         (peel_done)
+    .peel_done         (peel_done),
+    .cfg_basis         (cfg_basis),
+    .cfg_weights       (cfg_weights)
 );

@@ -1,11 +1,12 @@
 // Register block
 //
 // AXI4-Lite slave with the configuration epochs, sticky flags, counters and
-// read-back ports. A valid CONFIG write that differs from the newest epoch
-// waits as the pending set until ingest pulses epoch_open, which opens it in
-// a free one of four entries. Writes take effect the cycle after both address
-// and data are held, and reads sample the registers in the cycle their address
-// is accepted.
+// read-back ports. A CONFIG write forms a set from its fields and the weights
+// staged in WEIGHTS. A valid set that differs from the newest epoch waits as
+// the pending set until ingest pulses epoch_open, which opens it in a free one
+// of four entries. Writes take effect the cycle after both address and data
+// are held, and reads sample the registers in the cycle their address is
+// accepted.
 
 `include "kuf_defs.vh"
 
@@ -51,15 +52,16 @@ module kuf_csr #(
     input  wire                     packet_start,
 
     // Epoch table
-    input  wire [`KUF_EPOCH_W-1:0] epoch_sel,
-    output wire [ `KUF_DIST_W-1:0] epoch_distance,
-    output wire [`KUF_LAYER_W-1:0] epoch_window,
-    output wire [`KUF_BASIS_W-1:0] epoch_basis,
-    output wire                    epoch_codecap,
-    output wire                    epoch_erasure,
-    output wire                    epoch_logical,
-    input  wire [ `KUF_EPOCHS-1:0] epoch_in_use,
-    output wire [`KUF_LAYER_W-1:0] newest_window,
+    input  wire [      `KUF_EPOCH_W-1:0] epoch_sel,
+    output wire [       `KUF_DIST_W-1:0] epoch_distance,
+    output wire [      `KUF_LAYER_W-1:0] epoch_window,
+    output wire [      `KUF_BASIS_W-1:0] epoch_basis,
+    output wire                          epoch_codecap,
+    output wire                          epoch_erasure,
+    output wire                          epoch_logical,
+    output wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
+    input  wire [       `KUF_EPOCHS-1:0] epoch_in_use,
+    output wire [      `KUF_LAYER_W-1:0] newest_window,
 
     // Round timer and stagger
     output wire [         `KUF_AXIL_DATA_W-1:0] round_period,
@@ -83,13 +85,17 @@ module kuf_csr #(
 );
 
   localparam DATA_W = `KUF_AXIL_DATA_W;
-  localparam ADDR_W = `KUF_AXIL_ADDR_W;
   localparam STICKY_W = `KUF_ST_STICKY_W;
   localparam PERIOD_W = 16;
   localparam [PERIOD_W-1:0] PERIOD_RESET = 16'd575;
   localparam RESP_OKAY = 2'b00;
   localparam WIN_W = `KUF_CFG_WIN_MSB - `KUF_CFG_WIN_LSB + 1;
   localparam SEL_WORD_W = `KUF_FSEL_WORD_MSB - `KUF_FSEL_WORD_LSB + 1;
+  localparam WEIGHT_W = `KUF_WEIGHT_W;
+  localparam FIELDS = 2 * `KUF_CLASSES;
+  localparam FIELD_W = `KUF_WEIGHTS_FIELD_W;
+  localparam SET_WEIGHTS_W = `KUF_ALL_WEIGHTS_W;
+  localparam [SET_WEIGHTS_W-1:0] WEIGHTS_UNIT = {FIELDS{`KUF_WEIGHT_UNIT}};
 
   // CONFIG layout
   localparam [DATA_W-1:0] CFG_FIELDS =
@@ -105,9 +111,21 @@ module kuf_csr #(
       ({{(DATA_W - 6) {1'b0}}, MAX_WINDOW[5:0]} << `KUF_CFG_WIN_LSB) |
       ({{(DATA_W - 2) {1'b0}}, `KUF_BASIS_BOTH} << `KUF_CFG_BASIS_LSB);
 
+  // Writable registers, decoded from the address as it is accepted so that
+  // the write selects come straight from registers
+  localparam WR_CTRL = 0;
+  localparam WR_STATUS = 1;
+  localparam WR_IRQ_MASK = 2;
+  localparam WR_CONFIG = 3;
+  localparam WR_PERIOD = 4;
+  localparam WR_FRAME_SEL = 5;
+  localparam WR_WEIGHTS = 6;
+  localparam WRITABLE = 7;
+
   // Write channel
   reg                 aw_full_reg;
-  reg  [  ADDR_W-1:0] aw_addr_reg;
+  reg  [WRITABLE-1:0] aw_sel_reg;
+  wire [WRITABLE-1:0] aw_sel;
   reg                 w_full_reg;
   reg  [  DATA_W-1:0] w_data_reg;
   reg  [DATA_W/8-1:0] w_strb_reg;
@@ -120,10 +138,18 @@ module kuf_csr #(
   assign s_axil_bvalid = rst_n && bvalid_reg;
   assign s_axil_bresp = RESP_OKAY;
 
+  assign aw_sel[WR_CTRL] = (s_axil_awaddr == `KUF_REG_CTRL);
+  assign aw_sel[WR_STATUS] = (s_axil_awaddr == `KUF_REG_STATUS);
+  assign aw_sel[WR_IRQ_MASK] = (s_axil_awaddr == `KUF_REG_IRQ_MASK);
+  assign aw_sel[WR_CONFIG] = (s_axil_awaddr == `KUF_REG_CONFIG);
+  assign aw_sel[WR_PERIOD] = (s_axil_awaddr == `KUF_REG_ROUND_PERIOD);
+  assign aw_sel[WR_FRAME_SEL] = (s_axil_awaddr == `KUF_REG_FRAME_SEL);
+  assign aw_sel[WR_WEIGHTS] = (s_axil_awaddr == `KUF_REG_WEIGHTS);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_full_reg <= 1'b0;
-      aw_addr_reg <= {ADDR_W{1'b0}};
+      aw_sel_reg  <= {WRITABLE{1'b0}};
       w_full_reg  <= 1'b0;
       w_data_reg  <= {DATA_W{1'b0}};
       w_strb_reg  <= {(DATA_W / 8) {1'b0}};
@@ -131,7 +157,7 @@ module kuf_csr #(
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_full_reg <= 1'b1;
-        aw_addr_reg <= s_axil_awaddr;
+        aw_sel_reg  <= aw_sel;
       end else if (write_now) begin
         aw_full_reg <= 1'b0;
       end
@@ -169,48 +195,79 @@ module kuf_csr #(
   wire write_config;
   wire write_period;
   wire write_frame_sel;
+  wire write_weights;
   wire clear_counters;
 
-  assign write_ctrl = write_now && (aw_addr_reg == `KUF_REG_CTRL);
-  assign write_status = write_now && (aw_addr_reg == `KUF_REG_STATUS);
-  assign write_irq_mask = write_now && (aw_addr_reg == `KUF_REG_IRQ_MASK);
-  assign write_config = write_now && (aw_addr_reg == `KUF_REG_CONFIG);
-  assign write_period = write_now && (aw_addr_reg == `KUF_REG_ROUND_PERIOD);
-  assign write_frame_sel = write_now && (aw_addr_reg == `KUF_REG_FRAME_SEL);
+  assign write_ctrl = write_now && aw_sel_reg[WR_CTRL];
+  assign write_status = write_now && aw_sel_reg[WR_STATUS];
+  assign write_irq_mask = write_now && aw_sel_reg[WR_IRQ_MASK];
+  assign write_config = write_now && aw_sel_reg[WR_CONFIG];
+  assign write_period = write_now && aw_sel_reg[WR_PERIOD];
+  assign write_frame_sel = write_now && aw_sel_reg[WR_FRAME_SEL];
+  assign write_weights = write_now && aw_sel_reg[WR_WEIGHTS];
   assign clear_counters = write_ctrl && w_data_reg[`KUF_CTRL_CLR_COUNTERS] &&
       strobe_bits[`KUF_CTRL_CLR_COUNTERS];
 
+  // Weight staging. A set takes the low three bits of each field, and a
+  // field of 0 or 8 and above refuses the CONFIG write that would take it.
+  reg [DATA_W-1:0] weights_reg;
+  reg [SET_WEIGHTS_W-1:0] staged_weights;
+  reg weights_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      weights_reg <= `KUF_WEIGHTS_RESET;
+    end else if (write_weights) begin
+      weights_reg <= (weights_reg & ~strobe_bits) | write_bits;
+    end
+  end
+
+  integer field;
+  always @(*) begin
+    weights_ok = 1'b1;
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      staged_weights[field*WEIGHT_W+:WEIGHT_W] = weights_reg[field*FIELD_W+:WEIGHT_W];
+      if (weights_reg[field*FIELD_W+WEIGHT_W] ||
+          (weights_reg[field*FIELD_W+:WEIGHT_W] == {WEIGHT_W{1'b0}})) begin
+        weights_ok = 1'b0;
+      end
+    end
+  end
+
   // Configuration and epochs
-  reg  [            DATA_W-1:0] config_reg;
-  reg  [            DATA_W-1:0] active_reg;
-  reg  [            DATA_W-1:0] pending_reg;
-  reg                           pend_valid_reg;
-  reg                           pend_format_reg;
-  reg  [      `KUF_EPOCH_W-1:0] epoch_reg;
-  reg  [`KUF_EPOCHS*DATA_W-1:0] epoch_table_reg;
-  wire [       `KUF_EPOCHS-1:0] ring_free;
-  reg  [      `KUF_EPOCH_W-1:0] ring_offset;
-  wire [       `KUF_EPOCHS-1:0] newest_bit;
-  wire [       `KUF_EPOCHS-1:0] next_bit;
-  wire [            DATA_W-1:0] written_set;
-  wire [       `KUF_DIST_W-1:0] written_distance;
-  wire [             WIN_W-1:0] written_window;
-  wire [     `KUF_STREAM_W-1:0] written_streams;
-  wire                          same_as_active;
-  wire                          same_as_pending;
-  wire                          format_vs_active;
-  wire                          format_vs_pending;
-  wire                          written_same;
-  wire                          written_format;
-  wire                          full_idle;
-  wire                          full_carry;
-  wire                          full_open;
-  wire                          entry_full;
-  wire                          config_ok;
-  wire                          config_refused;
-  wire                          config_full;
-  wire                          config_taken;
-  wire                          config_pends;
+  reg  [                   DATA_W-1:0] config_reg;
+  reg  [                   DATA_W-1:0] active_reg;
+  reg  [                   DATA_W-1:0] pending_reg;
+  reg                                  pend_valid_reg;
+  reg                                  pend_format_reg;
+  reg  [             `KUF_EPOCH_W-1:0] epoch_reg;
+  reg  [       `KUF_EPOCHS*DATA_W-1:0] epoch_table_reg;
+  reg  [            SET_WEIGHTS_W-1:0] active_weights_reg;
+  reg  [            SET_WEIGHTS_W-1:0] pending_weights_reg;
+  reg  [`KUF_EPOCHS*SET_WEIGHTS_W-1:0] weight_table_reg;
+  wire [              `KUF_EPOCHS-1:0] ring_free;
+  reg  [             `KUF_EPOCH_W-1:0] ring_offset;
+  wire [              `KUF_EPOCHS-1:0] newest_bit;
+  wire [              `KUF_EPOCHS-1:0] free_entries;
+  wire [                   DATA_W-1:0] written_set;
+  wire [              `KUF_DIST_W-1:0] written_distance;
+  wire [                    WIN_W-1:0] written_window;
+  wire [            `KUF_STREAM_W-1:0] written_streams;
+  wire                                 same_as_active;
+  wire                                 same_as_pending;
+  wire                                 format_vs_active;
+  wire                                 format_vs_pending;
+  wire                                 written_same;
+  wire                                 written_format;
+  wire                                 full_idle;
+  wire                                 full_carry;
+  wire                                 full_open;
+  wire                                 entry_full;
+  wire                                 config_ok;
+  wire                                 config_refused;
+  wire                                 config_full;
+  wire                                 config_taken;
+  wire                                 config_pends;
 
   // Entry of the next epoch: the first free one in ring order after the
   // newest, the newest itself last
@@ -235,7 +292,6 @@ module kuf_csr #(
 
   assign epoch_next = epoch_reg + ring_offset + {{(`KUF_EPOCH_W - 1) {1'b0}}, 1'b1};
   assign newest_bit = {{(`KUF_EPOCHS - 1) {1'b0}}, 1'b1} << epoch_reg;
-  assign next_bit = {{(`KUF_EPOCHS - 1) {1'b0}}, 1'b1} << epoch_next;
 
   assign written_set = ((config_reg & ~strobe_bits) | write_bits) & CFG_FIELDS;
   assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
@@ -247,13 +303,15 @@ module kuf_csr #(
       (written_distance >= `KUF_DIST_MIN) && (written_distance <= MAX_DISTANCE[`KUF_DIST_W-1:0]) &&
       !written_window[0] && (written_window >= `KUF_WIN_MIN) && (written_window <= MAX_WINDOW[WIN_W-1:0]) &&
       (written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] != 2'd3) &&
-      !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX));
+      !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX)) &&
+      weights_ok;
 
   // A write is checked against the epoch that an opening in its own cycle
   // makes newest. We compare with both candidates from registers and let the
-  // late epoch_open pick a result, which keeps it off the 32-bit compare.
-  assign same_as_active = (written_set == active_reg);
-  assign same_as_pending = (written_set == pending_reg);
+  // late epoch_open pick a result, which keeps it off the 32-bit compare. The
+  // staged weights are compared register to register beside it.
+  assign same_as_active = (written_set == active_reg) && (staged_weights == active_weights_reg);
+  assign same_as_pending = (written_set == pending_reg) && (staged_weights == pending_weights_reg);
   assign format_vs_active =
       (written_distance != active_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB]) ||
       (written_set[`KUF_CFG_ERASURE] != active_reg[`KUF_CFG_ERASURE]) ||
@@ -269,10 +327,14 @@ module kuf_csr #(
   // when all four are in use. A packet whose first beat is taken in the cycle
   // of the write comes before it at the ports, so we count the entry it takes
   // (the newest, or the one it opens) as in use. epoch_open and packet_start
-  // arrive late from s_axis and only pick among the three results.
+  // arrive late from s_axis and only pick among the three results. An opening
+  // takes a free entry, so after it the table is full when at most one was
+  // free. We test that rather than decode epoch_next, which keeps the ring
+  // search off the path to the pending set.
   assign full_idle = &epoch_in_use;
   assign full_carry = &(epoch_in_use | newest_bit);
-  assign full_open = &(epoch_in_use | next_bit);
+  assign free_entries = ~epoch_in_use;
+  assign full_open = (free_entries & (free_entries - 1'b1)) == {`KUF_EPOCHS{1'b0}};
   assign entry_full = epoch_open ? full_open : packet_start ? full_carry : full_idle;
 
   assign config_refused = write_config && !config_ok;
@@ -287,8 +349,10 @@ module kuf_csr #(
       always @(posedge clk) begin
         if (!rst_n) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= CFG_RESET;
+          weight_table_reg[epoch*SET_WEIGHTS_W+:SET_WEIGHTS_W] <= WEIGHTS_UNIT;
         end else if (epoch_open && (epoch_next == ID)) begin
           epoch_table_reg[epoch*DATA_W+:DATA_W] <= pending_reg;
+          weight_table_reg[epoch*SET_WEIGHTS_W+:SET_WEIGHTS_W] <= pending_weights_reg;
         end
       end
     end
@@ -299,19 +363,23 @@ module kuf_csr #(
       config_reg <= CFG_RESET;
       active_reg <= CFG_RESET;
       pending_reg <= CFG_RESET;
+      active_weights_reg <= WEIGHTS_UNIT;
+      pending_weights_reg <= WEIGHTS_UNIT;
       pend_valid_reg <= 1'b0;
       pend_format_reg <= 1'b0;
       epoch_reg <= {`KUF_EPOCH_W{1'b0}};
     end else begin
       if (epoch_open) begin
         active_reg <= pending_reg;
-        epoch_reg  <= epoch_next;
+        active_weights_reg <= pending_weights_reg;
+        epoch_reg <= epoch_next;
       end
       if (config_taken) begin
         config_reg <= written_set;
       end
       if (config_pends) begin
         pending_reg <= written_set;
+        pending_weights_reg <= staged_weights;
         pend_valid_reg <= 1'b1;
         pend_format_reg <= written_format;
       end else if (config_taken || epoch_open) begin
@@ -338,6 +406,7 @@ module kuf_csr #(
   assign epoch_codecap = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CODECAP];
   assign epoch_erasure = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_ERASURE];
   assign epoch_logical = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LOGICAL];
+  assign epoch_weights = weight_table_reg[epoch_sel*SET_WEIGHTS_W+:SET_WEIGHTS_W];
 
   // Sticky flags and interrupt
   reg [STICKY_W-1:0] sticky_reg;
@@ -493,6 +562,7 @@ module kuf_csr #(
         read_value[`KUF_FSEL_STREAM_MSB:`KUF_FSEL_STREAM_LSB] = frame_stream_reg;
       end
       `KUF_REG_FRAME_DATA: read_value = frame_rd_data;
+      `KUF_REG_WEIGHTS: read_value = weights_reg;
       default: read_value = {DATA_W{1'b0}};
     endcase
   end

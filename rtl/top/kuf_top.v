@@ -79,6 +79,7 @@ module kuf_top #(
   wire                                           epoch_codecap;
   wire                                           epoch_erasure;
   wire                                           epoch_logical;
+  wire [                 `KUF_ALL_WEIGHTS_W-1:0] epoch_weights;
   wire [                        `KUF_EPOCHS-1:0] epoch_in_use;
   wire [                        `KUF_EPOCHS-1:0] ingest_epoch_use;
   wire [                        `KUF_EPOCHS-1:0] wm_epoch_use;
@@ -131,6 +132,8 @@ module kuf_top #(
   wire [                       `KUF_LAYER_W-1:0] cfg_commit_layers;
   wire                                           cfg_final;
   wire                                           cfg_time_edges;
+  wire                                           cfg_basis;
+  wire [               `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights;
   wire                                           cmd_valid;
   wire [                         `KUF_CMD_W-1:0] cmd_code;
   wire                                           load_valid;
@@ -150,7 +153,7 @@ module kuf_top #(
   // Array responses
   wire                                           acc_resp_valid;
   wire [                        `KUF_WORD_W-1:0] acc_resp_word;
-  wire [                         `KUF_PORTS-1:0] acc_resp_far_half;
+  wire                                           acc_resp_down_full;
   wire [                         `KUF_PORTS-1:0] acc_resp_far_visited;
   wire [                         `KUF_PORTS-1:0] acc_resp_role_edge;
   wire [                         `KUF_PORTS-1:0] acc_resp_role_boundary;
@@ -320,6 +323,7 @@ module kuf_top #(
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
+      .epoch_weights     (epoch_weights),
       .epoch_in_use      (epoch_in_use),
       .round_period      (round_period),
       .newest_window     (newest_window),
@@ -371,6 +375,7 @@ module kuf_top #(
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
+      .epoch_weights     (epoch_weights),
       .epoch_in_use      (wm_epoch_use),
       .sent_valid        (sent_valid),
       .sent_stream       (sent_stream),
@@ -404,6 +409,8 @@ module kuf_top #(
       .cfg_commit_layers (cfg_commit_layers),
       .cfg_final         (cfg_final),
       .cfg_time_edges    (cfg_time_edges),
+      .cfg_basis         (cfg_basis),
+      .cfg_weights       (cfg_weights),
       .cmd_valid         (cmd_valid),
       .cmd_code          (cmd_code),
       .load_valid        (load_valid),
@@ -436,6 +443,8 @@ module kuf_top #(
       .cfg_commit_layers     (cfg_commit_layers),
       .cfg_final             (cfg_final),
       .cfg_time_edges        (cfg_time_edges),
+      .cfg_basis             (cfg_basis),
+      .cfg_weights           (cfg_weights),
       .cmd_valid             (cmd_valid),
       .cmd_code              (cmd_code),
       .load_valid            (load_valid),
@@ -448,7 +457,7 @@ module kuf_top #(
       .acc_tile              (acc_tile),
       .acc_resp_valid        (acc_resp_valid),
       .acc_resp_word         (acc_resp_word),
-      .acc_resp_far_half     (acc_resp_far_half),
+      .acc_resp_down_full    (acc_resp_down_full),
       .acc_resp_far_visited  (acc_resp_far_visited),
       .acc_resp_role_edge    (acc_resp_role_edge),
       .acc_resp_role_boundary(acc_resp_role_boundary),
@@ -482,7 +491,7 @@ module kuf_top #(
       .acc_tile           (peel_acc_tile),
       .resp_valid         (acc_resp_valid),
       .resp_word          (acc_resp_word),
-      .resp_far_half      (acc_resp_far_half),
+      .resp_down_full     (acc_resp_down_full),
       .resp_far_visited   (acc_resp_far_visited),
       .resp_role_edge     (acc_resp_role_edge),
       .resp_role_boundary (acc_resp_role_boundary),

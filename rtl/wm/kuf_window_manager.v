@@ -45,14 +45,15 @@ module kuf_window_manager #(
     input wire [ `KUF_BASIS_W-1:0] wb_done_basis,
 
     // Epoch table
-    output wire [`KUF_EPOCH_W-1:0] epoch_sel,
-    input  wire [ `KUF_DIST_W-1:0] epoch_distance,
-    input  wire [`KUF_LAYER_W-1:0] epoch_window,
-    input  wire [`KUF_BASIS_W-1:0] epoch_basis,
-    input  wire                    epoch_codecap,
-    input  wire                    epoch_erasure,
-    input  wire                    epoch_logical,
-    output wire [ `KUF_EPOCHS-1:0] epoch_in_use,
+    output wire [      `KUF_EPOCH_W-1:0] epoch_sel,
+    input  wire [       `KUF_DIST_W-1:0] epoch_distance,
+    input  wire [      `KUF_LAYER_W-1:0] epoch_window,
+    input  wire [      `KUF_BASIS_W-1:0] epoch_basis,
+    input  wire                          epoch_codecap,
+    input  wire                          epoch_erasure,
+    input  wire                          epoch_logical,
+    input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
+    output wire [       `KUF_EPOCHS-1:0] epoch_in_use,
 
     // Sent rounds
     input wire                     sent_valid,
@@ -97,6 +98,8 @@ module kuf_window_manager #(
     output wire [                     `KUF_LAYER_W-1:0] cfg_commit_layers,
     output wire                                         cfg_final,
     output wire                                         cfg_time_edges,
+    output wire                                         cfg_basis,
+    output wire [             `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     output wire                                         cmd_valid,
     output wire [                       `KUF_CMD_W-1:0] cmd_code,
     output wire                                         load_valid,
@@ -128,6 +131,7 @@ module kuf_window_manager #(
   wire                                          job_codecap;
   wire                                          job_erasure;
   wire                                          job_logical;
+  wire [                `KUF_ALL_WEIGHTS_W-1:0] job_weights;
   wire                                          job_done;
   wire [                     `KUF_STREAM_W-1:0] job_done_stream;
   wire [                    2*`KUF_STREAMS-1:0] wb_pending;
@@ -174,6 +178,7 @@ module kuf_window_manager #(
       .epoch_codecap      (epoch_codecap),
       .epoch_erasure      (epoch_erasure),
       .epoch_logical      (epoch_logical),
+      .epoch_weights      (epoch_weights),
       .epoch_in_use       (epoch_in_use),
       .sent_valid         (sent_valid),
       .sent_stream        (sent_stream),
@@ -206,6 +211,7 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
+      .job_weights        (job_weights),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream)
   );
@@ -232,6 +238,7 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
+      .job_weights        (job_weights),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream),
       .wb_pending         (wb_pending),
@@ -251,6 +258,8 @@ module kuf_window_manager #(
       .cfg_commit_layers  (cfg_commit_layers),
       .cfg_final          (cfg_final),
       .cfg_time_edges     (cfg_time_edges),
+      .cfg_basis          (cfg_basis),
+      .cfg_weights        (cfg_weights),
       .cmd_valid          (cmd_valid),
       .cmd_code           (cmd_code),
       .cpl_active         (cpl_active),

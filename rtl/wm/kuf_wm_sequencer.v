@@ -21,21 +21,22 @@ module kuf_wm_sequencer #(
     input wire clk,
     input wire rst_n,
 
-    input  wire                     job_valid,
-    output wire                     job_ready,
-    input  wire [`KUF_STREAM_W-1:0] job_stream,
-    input  wire [   `KUF_SEQ_W-1:0] job_first_seq,
-    input  wire [ `KUF_LAYER_W-1:0] job_layers,
-    input  wire [ `KUF_LAYER_W-1:0] job_commit_layers,
-    input  wire                     job_final,
-    input  wire                     job_first_of_run,
-    input  wire [  `KUF_DIST_W-1:0] job_distance,
-    input  wire [ `KUF_BASIS_W-1:0] job_basis,
-    input  wire                     job_codecap,
-    input  wire                     job_erasure,
-    input  wire                     job_logical,
-    output wire                     job_done,
-    output wire [`KUF_STREAM_W-1:0] job_done_stream,
+    input  wire                          job_valid,
+    output wire                          job_ready,
+    input  wire [     `KUF_STREAM_W-1:0] job_stream,
+    input  wire [        `KUF_SEQ_W-1:0] job_first_seq,
+    input  wire [      `KUF_LAYER_W-1:0] job_layers,
+    input  wire [      `KUF_LAYER_W-1:0] job_commit_layers,
+    input  wire                          job_final,
+    input  wire                          job_first_of_run,
+    input  wire [       `KUF_DIST_W-1:0] job_distance,
+    input  wire [      `KUF_BASIS_W-1:0] job_basis,
+    input  wire                          job_codecap,
+    input  wire                          job_erasure,
+    input  wire                          job_logical,
+    input  wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
+    output wire                          job_done,
+    output wire [     `KUF_STREAM_W-1:0] job_done_stream,
 
     input  wire [2*`KUF_STREAMS-1:0] wb_pending,
     output wire                      issue_valid,
@@ -51,13 +52,15 @@ module kuf_wm_sequencer #(
     output wire                                          loader_erasure,
     input  wire                                          loader_last,
 
-    output wire [ `KUF_DIST_W-1:0] cfg_distance,
-    output wire [`KUF_LAYER_W-1:0] cfg_layers,
-    output wire [`KUF_LAYER_W-1:0] cfg_commit_layers,
-    output wire                    cfg_final,
-    output wire                    cfg_time_edges,
-    output wire                    cmd_valid,
-    output wire [  `KUF_CMD_W-1:0] cmd_code,
+    output wire [         `KUF_DIST_W-1:0] cfg_distance,
+    output wire [        `KUF_LAYER_W-1:0] cfg_layers,
+    output wire [        `KUF_LAYER_W-1:0] cfg_commit_layers,
+    output wire                            cfg_final,
+    output wire                            cfg_time_edges,
+    output wire                            cfg_basis,
+    output wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
+    output wire                            cmd_valid,
+    output wire [          `KUF_CMD_W-1:0] cmd_code,
 
     input wire cpl_active,
     input wire cpl_odd,
@@ -117,40 +120,41 @@ module kuf_wm_sequencer #(
   localparam ST_DESC = 3'd5;
   localparam ST_PEEL = 3'd6;
 
-  reg  [      STATE_W-1:0] state_reg;
-  reg  [   `KUF_CMD_W-1:0] phase_reg;
-  reg                      cmd_valid_reg;
-  reg  [   `KUF_CMD_W-1:0] cmd_code_reg;
-  reg                      issue_cmd;
-  reg  [   `KUF_CMD_W-1:0] issue_code;
-  reg  [    HOLDOFF_W-1:0] holdoff_reg;
-  reg  [      QUIET_W-1:0] quiet_reg;
-  reg  [        GAP_W-1:0] gap_reg;
-  reg                      peel_mode_reg;
-  reg                      peel_start_reg;
-  reg                      job_done_reg;
-  reg                      stat_window_reg;
-  reg                      stat_grow_step_reg;
-  reg  [     CYCLES_W-1:0] cycles_reg;
-  reg  [     CYCLES_W-1:0] stat_cycles_reg;
-  wire                     activity;
-  wire                     phase_quiet;
-  wire                     wb_clear;
-  wire                     desc_taken;
+  reg  [           STATE_W-1:0] state_reg;
+  reg  [        `KUF_CMD_W-1:0] phase_reg;
+  reg                           cmd_valid_reg;
+  reg  [        `KUF_CMD_W-1:0] cmd_code_reg;
+  reg                           issue_cmd;
+  reg  [        `KUF_CMD_W-1:0] issue_code;
+  reg  [         HOLDOFF_W-1:0] holdoff_reg;
+  reg  [           QUIET_W-1:0] quiet_reg;
+  reg  [             GAP_W-1:0] gap_reg;
+  reg                           peel_mode_reg;
+  reg                           peel_start_reg;
+  reg                           job_done_reg;
+  reg                           stat_window_reg;
+  reg                           stat_grow_step_reg;
+  reg  [          CYCLES_W-1:0] cycles_reg;
+  reg  [          CYCLES_W-1:0] stat_cycles_reg;
+  wire                          activity;
+  wire                          phase_quiet;
+  wire                          wb_clear;
+  wire                          desc_taken;
 
   // Window being decoded
-  reg  [`KUF_STREAM_W-1:0] stream_reg;
-  reg  [   `KUF_SEQ_W-1:0] first_seq_reg;
-  reg  [ `KUF_LAYER_W-1:0] layers_reg;
-  reg  [ `KUF_LAYER_W-1:0] commit_layers_reg;
-  reg                      final_reg;
-  reg                      first_of_run_reg;
-  reg  [  `KUF_DIST_W-1:0] distance_reg;
-  reg  [ `KUF_BASIS_W-1:0] basis_reg;
-  reg                      last_basis_reg;
-  reg                      codecap_reg;
-  reg                      erasure_reg;
-  reg                      logical_reg;
+  reg  [     `KUF_STREAM_W-1:0] stream_reg;
+  reg  [        `KUF_SEQ_W-1:0] first_seq_reg;
+  reg  [      `KUF_LAYER_W-1:0] layers_reg;
+  reg  [      `KUF_LAYER_W-1:0] commit_layers_reg;
+  reg                           final_reg;
+  reg                           first_of_run_reg;
+  reg  [       `KUF_DIST_W-1:0] distance_reg;
+  reg  [      `KUF_BASIS_W-1:0] basis_reg;
+  reg                           last_basis_reg;
+  reg                           codecap_reg;
+  reg                           erasure_reg;
+  reg                           logical_reg;
+  reg  [`KUF_ALL_WEIGHTS_W-1:0] weights_reg;
 
   // Completion rule
   assign activity = cpl_active || token_valid || token_busy || toggle_valid || cmd_valid_reg;
@@ -310,6 +314,7 @@ module kuf_wm_sequencer #(
       commit_layers_reg <= {`KUF_LAYER_W{1'b0}};
       final_reg <= 1'b0;
       codecap_reg <= 1'b0;
+      weights_reg <= {(2 * `KUF_CLASSES) {`KUF_WEIGHT_UNIT}};
     end else if (state_reg == ST_IDLE && job_valid) begin
       stream_reg <= job_stream;
       basis_reg <= (job_basis == `KUF_BASIS_Z) ? `KUF_BASIS_Z : `KUF_BASIS_X;
@@ -319,6 +324,7 @@ module kuf_wm_sequencer #(
       commit_layers_reg <= job_commit_layers;
       final_reg <= job_final;
       codecap_reg <= job_codecap;
+      weights_reg <= job_weights;
     end else if (state_reg == ST_PEEL && peel_done && !last_basis_reg) begin
       basis_reg <= `KUF_BASIS_Z;
       last_basis_reg <= 1'b1;
@@ -373,6 +379,9 @@ module kuf_wm_sequencer #(
   assign cfg_commit_layers = commit_layers_reg;
   assign cfg_final = final_reg;
   assign cfg_time_edges = !codecap_reg;
+  assign cfg_basis = basis_reg[0];
+  assign cfg_weights = basis_reg[0] ? weights_reg[`KUF_ALL_WEIGHTS_W-1:`KUF_CLASS_WEIGHTS_W] :
+                                      weights_reg[`KUF_CLASS_WEIGHTS_W-1:0];
   assign cmd_valid = cmd_valid_reg;
   assign cmd_code = cmd_code_reg;
 

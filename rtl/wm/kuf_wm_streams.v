@@ -23,14 +23,15 @@ module kuf_wm_streams #(
     input wire                     eor_mark_valid,
     input wire [`KUF_STREAM_W-1:0] eor_mark_stream,
 
-    output reg  [`KUF_EPOCH_W-1:0] epoch_sel,
-    input  wire [ `KUF_DIST_W-1:0] epoch_distance,
-    input  wire [`KUF_LAYER_W-1:0] epoch_window,
-    input  wire [`KUF_BASIS_W-1:0] epoch_basis,
-    input  wire                    epoch_codecap,
-    input  wire                    epoch_erasure,
-    input  wire                    epoch_logical,
-    output wire [ `KUF_EPOCHS-1:0] epoch_in_use,
+    output reg  [      `KUF_EPOCH_W-1:0] epoch_sel,
+    input  wire [       `KUF_DIST_W-1:0] epoch_distance,
+    input  wire [      `KUF_LAYER_W-1:0] epoch_window,
+    input  wire [      `KUF_BASIS_W-1:0] epoch_basis,
+    input  wire                          epoch_codecap,
+    input  wire                          epoch_erasure,
+    input  wire                          epoch_logical,
+    input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
+    output wire [       `KUF_EPOCHS-1:0] epoch_in_use,
 
     input wire                     sent_valid,
     input wire [`KUF_STREAM_W-1:0] sent_stream,
@@ -57,21 +58,22 @@ module kuf_wm_streams #(
     input  wire                      issue_last,
     output wire [2*`KUF_STREAMS-1:0] wb_pending,
 
-    output wire                     job_valid,
-    input  wire                     job_ready,
-    output wire [`KUF_STREAM_W-1:0] job_stream,
-    output wire [   `KUF_SEQ_W-1:0] job_first_seq,
-    output wire [ `KUF_LAYER_W-1:0] job_layers,
-    output wire [ `KUF_LAYER_W-1:0] job_commit_layers,
-    output wire                     job_final,
-    output wire                     job_first_of_run,
-    output wire [  `KUF_DIST_W-1:0] job_distance,
-    output wire [ `KUF_BASIS_W-1:0] job_basis,
-    output wire                     job_codecap,
-    output wire                     job_erasure,
-    output wire                     job_logical,
-    input  wire                     job_done,
-    input  wire [`KUF_STREAM_W-1:0] job_done_stream
+    output wire                          job_valid,
+    input  wire                          job_ready,
+    output wire [     `KUF_STREAM_W-1:0] job_stream,
+    output wire [        `KUF_SEQ_W-1:0] job_first_seq,
+    output wire [      `KUF_LAYER_W-1:0] job_layers,
+    output wire [      `KUF_LAYER_W-1:0] job_commit_layers,
+    output wire                          job_final,
+    output wire                          job_first_of_run,
+    output wire [       `KUF_DIST_W-1:0] job_distance,
+    output wire [      `KUF_BASIS_W-1:0] job_basis,
+    output wire                          job_codecap,
+    output wire                          job_erasure,
+    output wire                          job_logical,
+    output wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
+    input  wire                          job_done,
+    input  wire [     `KUF_STREAM_W-1:0] job_done_stream
 );
 
   localparam STREAMS = `KUF_STREAMS;
@@ -97,120 +99,122 @@ module kuf_wm_streams #(
   localparam SEL_DECIDE = 2'd3;
 
   // Per-stream state
-  reg     [   `KUF_SEQ_W-1:0] pointer_reg           [    0:STREAMS-1];
-  reg     [      COUNT_W-1:0] count_reg             [    0:STREAMS-1];
-  reg     [        SLOTS-1:0] eor_reg               [    0:STREAMS-1];
-  reg     [      LAYER_W-1:0] stagger_reg           [    0:STREAMS-1];
-  reg     [      STREAMS-1:0] next_start_reg;
-  reg     [      STREAMS-1:0] run_fresh_reg;
-  reg     [      STREAMS-1:0] in_sequencer_reg;
+  reg     [        `KUF_SEQ_W-1:0] pointer_reg           [    0:STREAMS-1];
+  reg     [           COUNT_W-1:0] count_reg             [    0:STREAMS-1];
+  reg     [             SLOTS-1:0] eor_reg               [    0:STREAMS-1];
+  reg     [           LAYER_W-1:0] stagger_reg           [    0:STREAMS-1];
+  reg     [           STREAMS-1:0] next_start_reg;
+  reg     [           STREAMS-1:0] run_fresh_reg;
+  reg     [           STREAMS-1:0] in_sequencer_reg;
 
   // Notice pipeline
-  reg                         p1_rnd_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] p1_rnd_stream_reg;
-  reg                         p1_rnd_eor_reg;
-  reg     [ `KUF_EPOCH_W-1:0] p1_rnd_epoch_reg;
-  reg                         p1_mark_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] p1_mark_stream_reg;
-  reg                         p2_rnd_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] p2_rnd_stream_reg;
-  reg                         p2_rnd_eor_reg;
-  reg     [ `KUF_EPOCH_W-1:0] p2_rnd_epoch_reg;
-  reg                         p2_start_reg;
-  reg     [      LAYER_W-1:0] p2_stagger_reg;
-  reg                         p2_mark_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] p2_mark_stream_reg;
-  wire                        p1_start;
-  wire    [      LAYER_W-1:0] p1_stagger;
+  reg                              p1_rnd_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] p1_rnd_stream_reg;
+  reg                              p1_rnd_eor_reg;
+  reg     [      `KUF_EPOCH_W-1:0] p1_rnd_epoch_reg;
+  reg                              p1_mark_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] p1_mark_stream_reg;
+  reg                              p2_rnd_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] p2_rnd_stream_reg;
+  reg                              p2_rnd_eor_reg;
+  reg     [      `KUF_EPOCH_W-1:0] p2_rnd_epoch_reg;
+  reg                              p2_start_reg;
+  reg     [           LAYER_W-1:0] p2_stagger_reg;
+  reg                              p2_mark_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] p2_mark_stream_reg;
+  wire                             p1_start;
+  wire    [           LAYER_W-1:0] p1_stagger;
 
   // Write-back tracking
-  reg     [    2*STREAMS-1:0] wb_pending_reg;
-  reg     [    2*STREAMS-1:0] record_last_reg;
-  reg     [      LAYER_W-1:0] record_count_reg      [  0:2*STREAMS-1];
-  reg                         rel_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] rel_stream_reg;
-  reg     [      LAYER_W-1:0] rel_count_reg;
-  reg                         done_valid_reg;
-  reg     [              2:0] done_index_reg;
-  wire    [              2:0] done_index;
-  wire                        release_now;
-  wire    [      LAYER_W-1:0] release_count;
-  wire    [              2:0] issue_index;
+  reg     [         2*STREAMS-1:0] wb_pending_reg;
+  reg     [         2*STREAMS-1:0] record_last_reg;
+  reg     [           LAYER_W-1:0] record_count_reg      [  0:2*STREAMS-1];
+  reg                              rel_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] rel_stream_reg;
+  reg     [           LAYER_W-1:0] rel_count_reg;
+  reg                              done_valid_reg;
+  reg     [                   2:0] done_index_reg;
+  wire    [                   2:0] done_index;
+  wire                             release_now;
+  wire    [           LAYER_W-1:0] release_count;
+  wire    [                   2:0] issue_index;
 
   // Selector
-  reg     [  SEL_STATE_W-1:0] sel_state_reg;
-  reg     [`KUF_STREAM_W-1:0] cand_reg;
-  reg     [      COUNT_W-1:0] snap_count_reg;
-  reg     [   `KUF_SEQ_W-1:0] snap_pointer_reg;
-  reg                         snap_fresh_reg;
-  reg     [      WIN_MAX-1:0] snap_eor_reg;
-  reg     [      LAYER_W-1:0] sel_window_len_reg;
-  reg     [      LAYER_W-1:0] sel_commit_len_reg;
-  reg     [      LAYER_W-1:0] sel_limit_reg;
-  reg     [  `KUF_DIST_W-1:0] sel_distance_reg;
-  reg     [ `KUF_BASIS_W-1:0] sel_basis_reg;
-  reg                         sel_codecap_reg;
-  reg                         sel_erasure_reg;
-  reg                         sel_logical_reg;
-  reg                         sel_found_reg;
-  reg     [      LAYER_W-1:0] sel_first_eor_reg;
-  wire                        sel_read;
-  wire                        sel_skip;
-  wire                        sel_epoch_go;
-  reg     [      WIN_MAX-1:0] eor_window;
-  wire    [ `KUF_EPOCH_W-1:0] meta_epoch;
-  wire    [      LAYER_W-1:0] meta_stagger;
-  wire    [      LAYER_W-1:0] half_window;
-  wire    [      LAYER_W-1:0] stagger_use;
-  wire    [      LAYER_W-1:0] window_len;
-  wire    [      LAYER_W-1:0] commit_len;
-  reg     [      WIN_MAX-1:0] limit_mask;
-  reg                         search_found;
-  reg     [      LAYER_W-1:0] search_first;
-  wire                        sel_ready;
-  wire                        sel_eligible;
-  wire                        sel_take;
-  wire    [      LAYER_W-1:0] take_layers;
-  wire    [      LAYER_W-1:0] take_commit;
-  wire                        take_final;
+  reg     [       SEL_STATE_W-1:0] sel_state_reg;
+  reg     [     `KUF_STREAM_W-1:0] cand_reg;
+  reg     [           COUNT_W-1:0] snap_count_reg;
+  reg     [        `KUF_SEQ_W-1:0] snap_pointer_reg;
+  reg                              snap_fresh_reg;
+  reg     [           WIN_MAX-1:0] snap_eor_reg;
+  reg     [           LAYER_W-1:0] sel_window_len_reg;
+  reg     [           LAYER_W-1:0] sel_commit_len_reg;
+  reg     [           LAYER_W-1:0] sel_limit_reg;
+  reg     [       `KUF_DIST_W-1:0] sel_distance_reg;
+  reg     [      `KUF_BASIS_W-1:0] sel_basis_reg;
+  reg                              sel_codecap_reg;
+  reg                              sel_erasure_reg;
+  reg                              sel_logical_reg;
+  reg     [`KUF_ALL_WEIGHTS_W-1:0] sel_weights_reg;
+  reg                              sel_found_reg;
+  reg     [           LAYER_W-1:0] sel_first_eor_reg;
+  wire                             sel_read;
+  wire                             sel_skip;
+  wire                             sel_epoch_go;
+  reg     [           WIN_MAX-1:0] eor_window;
+  wire    [      `KUF_EPOCH_W-1:0] meta_epoch;
+  wire    [           LAYER_W-1:0] meta_stagger;
+  wire    [           LAYER_W-1:0] half_window;
+  wire    [           LAYER_W-1:0] stagger_use;
+  wire    [           LAYER_W-1:0] window_len;
+  wire    [           LAYER_W-1:0] commit_len;
+  reg     [           WIN_MAX-1:0] limit_mask;
+  reg                              search_found;
+  reg     [           LAYER_W-1:0] search_first;
+  wire                             sel_ready;
+  wire                             sel_eligible;
+  wire                             sel_take;
+  wire    [           LAYER_W-1:0] take_layers;
+  wire    [           LAYER_W-1:0] take_commit;
+  wire                             take_final;
 
   // Epoch use
-  reg     [      ROUND_W-1:0] sent_next_reg         [    0:STREAMS-1];
-  reg     [      ROUND_W-1:0] newest_reg            [0:USE_ENTRIES-1];
-  reg     [  USE_ENTRIES-1:0] newest_valid_reg;
-  reg     [       EPOCHS-1:0] epoch_in_use_reg;
-  reg     [  USE_ENTRIES-1:0] newest_unsent;
-  reg     [       EPOCHS-1:0] in_use_next;
-  reg     [      ROUND_W-1:0] newest_lead;
-  wire    [      ROUND_W-1:0] new_round;
-  wire    [  USE_ENTRIES-1:0] new_entry;
+  reg     [           ROUND_W-1:0] sent_next_reg         [    0:STREAMS-1];
+  reg     [           ROUND_W-1:0] newest_reg            [0:USE_ENTRIES-1];
+  reg     [       USE_ENTRIES-1:0] newest_valid_reg;
+  reg     [            EPOCHS-1:0] epoch_in_use_reg;
+  reg     [       USE_ENTRIES-1:0] newest_unsent;
+  reg     [            EPOCHS-1:0] in_use_next;
+  reg     [           ROUND_W-1:0] newest_lead;
+  wire    [           ROUND_W-1:0] new_round;
+  wire    [       USE_ENTRIES-1:0] new_entry;
 
   // Job register
-  reg                         job_valid_reg;
-  reg     [`KUF_STREAM_W-1:0] job_stream_reg;
-  reg     [   `KUF_SEQ_W-1:0] job_first_seq_reg;
-  reg     [      LAYER_W-1:0] job_layers_reg;
-  reg     [      LAYER_W-1:0] job_commit_layers_reg;
-  reg                         job_final_reg;
-  reg                         job_first_of_run_reg;
-  reg     [  `KUF_DIST_W-1:0] job_distance_reg;
-  reg     [ `KUF_BASIS_W-1:0] job_basis_reg;
-  reg                         job_codecap_reg;
-  reg                         job_erasure_reg;
-  reg                         job_logical_reg;
+  reg                              job_valid_reg;
+  reg     [     `KUF_STREAM_W-1:0] job_stream_reg;
+  reg     [        `KUF_SEQ_W-1:0] job_first_seq_reg;
+  reg     [           LAYER_W-1:0] job_layers_reg;
+  reg     [           LAYER_W-1:0] job_commit_layers_reg;
+  reg                              job_final_reg;
+  reg                              job_first_of_run_reg;
+  reg     [       `KUF_DIST_W-1:0] job_distance_reg;
+  reg     [      `KUF_BASIS_W-1:0] job_basis_reg;
+  reg                              job_codecap_reg;
+  reg                              job_erasure_reg;
+  reg                              job_logical_reg;
+  reg     [`KUF_ALL_WEIGHTS_W-1:0] job_weights_reg;
 
   // Slot RAM
-  wire                        meta_ce;
-  wire                        meta_we;
-  wire    [   BUF_ADDR_W-1:0] meta_addr;
-  wire    [       META_W-1:0] meta_wdata;
-  wire    [       META_W-1:0] meta_rdata;
-  wire    [       SLOT_W-1:0] new_slot;
+  wire                             meta_ce;
+  wire                             meta_we;
+  wire    [        BUF_ADDR_W-1:0] meta_addr;
+  wire    [            META_W-1:0] meta_wdata;
+  wire    [            META_W-1:0] meta_rdata;
+  wire    [            SLOT_W-1:0] new_slot;
 
-  integer                     s;
-  integer                     i;
-  integer                     j;
-  integer                     k;
+  integer                          s;
+  integer                          i;
+  integer                          j;
+  integer                          k;
 
   // Notice stage 1: stagger of a run's first round
   always @(posedge clk) begin
@@ -498,6 +502,7 @@ module kuf_wm_streams #(
       sel_codecap_reg <= epoch_codecap;
       sel_erasure_reg <= epoch_erasure;
       sel_logical_reg <= epoch_logical;
+      sel_weights_reg <= epoch_weights;
     end
   end
 
@@ -594,6 +599,7 @@ module kuf_wm_streams #(
       job_codecap_reg <= sel_codecap_reg;
       job_erasure_reg <= sel_erasure_reg;
       job_logical_reg <= sel_logical_reg;
+      job_weights_reg <= sel_weights_reg;
     end
   end
 
@@ -609,5 +615,6 @@ module kuf_wm_streams #(
   assign job_codecap = job_codecap_reg;
   assign job_erasure = job_erasure_reg;
   assign job_logical = job_logical_reg;
+  assign job_weights = job_weights_reg;
 
 endmodule
