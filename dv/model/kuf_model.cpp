@@ -1,6 +1,7 @@
 // Stream-level reference model: ingest, windows, commit and frames
 #include <algorithm>
 #include <cctype>
+#include <cmath>
 #include <fstream>
 #include <limits>
 #include <sstream>
@@ -23,6 +24,59 @@ std::string BuildSize::check() const {
     return "built window must be even, 2 to 34";
   }
   return "";
+}
+
+uint32_t weights_word(const WeightTable& weights) {
+  uint32_t word = 0;
+  for (int basis = 0; basis < 2; ++basis) {
+    for (int c = 0; c < kClasses; ++c) {
+      word |= (static_cast<uint32_t>(weights[basis][c]) & 0xfu) << (4 * (4 * basis + c));
+    }
+  }
+  return word;
+}
+
+WeightTable weights_of_word(uint32_t word) {
+  WeightTable weights;
+  for (int basis = 0; basis < 2; ++basis) {
+    for (int c = 0; c < kClasses; ++c) {
+      weights[basis][c] = static_cast<int>((word >> (4 * (4 * basis + c))) & 0xfu);
+    }
+  }
+  return weights;
+}
+
+std::string check_weights(const ClassWeights& weights) {
+  for (int c = 0; c < kClasses; ++c) {
+    if (weights[c] < kWeightMin || weights[c] > kWeightMax) {
+      return "weight of class " + std::to_string(c) + " must be 1 to 7";
+    }
+  }
+  return "";
+}
+
+ClassWeights weights_from_ppm(const std::array<long, kClasses>& ppm) {
+  std::array<double, kClasses> log_ratio{};
+  double largest = 0.0;
+  for (int c = 0; c < kClasses; ++c) {
+    if (ppm[c] < 1 || ppm[c] > 499999) {
+      throw ModelError("error probability of class " + std::to_string(c) +
+                       " must be 1 to 499,999 ppm");
+    }
+    const double p = static_cast<double>(ppm[c]);
+    log_ratio[c] = std::log((1e6 - p) / p);
+    largest = std::max(largest, log_ratio[c]);
+  }
+  ClassWeights weights;
+  for (int c = 0; c < kClasses; ++c) {
+    const int w = static_cast<int>(std::floor(7.0 * log_ratio[c] / largest + 0.5));
+    weights[c] = std::min(kWeightMax, std::max(kWeightMin, w));
+  }
+  return weights;
+}
+
+uint32_t weights_word_from_ppm(const std::array<std::array<long, kClasses>, 2>& ppm) {
+  return weights_word({weights_from_ppm(ppm[0]), weights_from_ppm(ppm[1])});
 }
 
 Config Config::reset_for(const BuildSize& build) {
@@ -49,6 +103,10 @@ std::string Config::check() const {
     return "more than one stream needs distance 9 or below";
   }
   if (basis != Basis::X && basis != Basis::Z && basis != Basis::Both) return "bad basis";
+  for (int b = 0; b < 2; ++b) {
+    const std::string fault = check_weights(weights[b]);
+    if (!fault.empty()) return (b == 0 ? "X " : "Z ") + fault;
+  }
   if (round_period == 0) return "round period must be non-zero";
   return "";
 }
@@ -59,7 +117,8 @@ bool Config::same_format(const Config& other) const {
 
 bool Config::same_set(const Config& other) const {
   return same_format(other) && window == other.window && basis == other.basis &&
-         code_capacity == other.code_capacity && logical_output == other.logical_output;
+         code_capacity == other.code_capacity && logical_output == other.logical_output &&
+         weights == other.weights;
 }
 
 const char* write_result_name(WriteResult result) {
@@ -90,10 +149,10 @@ const char* phase_name(Phase phase) {
 
 std::string word_to_string(uint32_t word) {
   std::ostringstream out;
-  out << "root=" << (word & kWordRootMask) << " half=";
-  for (int port = 0; port < kPorts; ++port) out << ((word >> (kWordHalfLsb + port)) & 1);
-  out << " bhalf=" << ((word >> kWordBhalf) & 1) << " defect=" << ((word >> kWordDefect) & 1)
-      << " parity=" << ((word >> kWordParity) & 1) << " erasure=" << ((word >> kWordErasure) & 1)
+  out << "root=" << (word & kWordRootMask) << " g=" << ((word >> kWordGrowthLsb) & kWordGrowthMask)
+      << " full=";
+  for (int port = 0; port < kFullBits; ++port) out << ((word >> (kWordFullLsb + port)) & 1);
+  out << " defect=" << ((word >> kWordDefect) & 1) << " parity=" << ((word >> kWordParity) & 1)
       << " busy=" << ((word >> kWordBusy) & 1);
   return out.str();
 }
@@ -103,6 +162,7 @@ Model::Model(const Config& config) : build_(config.build) {
   reset();
   newest_->config = config;
   written_ = config;
+  weights_word_ = weights_word(config.weights);
   round_period_ = config.round_period;
 }
 
@@ -112,6 +172,7 @@ void Model::reset() {
   table_.assign(1, newest_);
   pending_.reset();
   written_ = newest_->config;
+  weights_word_ = kWeightsReset;
   round_period_ = newest_->config.round_period;
   for (int s = 0; s < kStreams; ++s) {
     streams_[s] = Stream();
@@ -153,18 +214,22 @@ int Model::epochs_in_use() const {
   return count;
 }
 
-bool Model::needs_epoch(const Config& written) const {
+Config Model::taken(const Config& written) const {
   Config config = written;
   config.build = build_;
   config.round_period = round_period_;
+  config.weights = weights_of_word(weights_word_);
+  return config;
+}
+
+bool Model::needs_epoch(const Config& written) const {
+  const Config config = taken(written);
   return config.valid() && !config.same_set(newest_->config) &&
          config.same_format(newest_->config);
 }
 
 WriteResult Model::write_config(const Config& written) {
-  Config config = written;
-  config.build = build_;
-  config.round_period = round_period_;
+  const Config config = taken(written);
   if (!config.valid()) return WriteResult::BadConfig;
   if (config.same_set(newest_->config)) {
     pending_.reset();
@@ -280,7 +345,7 @@ void Model::push_round(int stream, const RoundInput& round, const EpochRef& epoc
   advance_to(round.cycle);
   const Config& config = epoch->config;
   if (stream >= config.streams) throw ModelError("push_round: stream above the stream count");
-  const Geometry geometry(config.distance, build_);
+  const Geometry& geometry = *geometry_of(config.distance);
   const size_t stabilizers = static_cast<size_t>(geometry.code_tiles());
   if (round.x.size() != stabilizers || round.z.size() != stabilizers) {
     throw ModelError("push_round: stabilizer vectors must hold (d*d-1)/2 bits");
@@ -351,6 +416,15 @@ void Model::drop_round(int stream, DropCause cause, bool final, const EpochRef& 
   try_windows(stream);
 }
 
+const std::shared_ptr<const Geometry>& Model::geometry_of(int distance) {
+  if (distance < kDistanceMin || distance > kDistanceMax) {
+    throw ModelError("bad distance " + std::to_string(distance));
+  }
+  std::shared_ptr<const Geometry>& entry = geometries_[distance];
+  if (!entry) entry = std::make_shared<const Geometry>(distance, build_);
+  return entry;
+}
+
 void Model::try_windows(int stream) {
   Stream& st = streams_[stream];
   for (;;) {
@@ -383,7 +457,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
   Stream& st = streams_[stream];
   const Config config = st.rounds.front().epoch->config;
   const int d = config.distance;
-  const Geometry geometry(d, build_);
+  const Geometry& geometry = *geometry_of(d);
   const bool first_of_run = st.first_window;
   if (first_of_run) {
     for (int pauli = 0; pauli < 2; ++pauli) st.frame[pauli].assign(d * d, 0);
@@ -401,6 +475,8 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     spec.final = final;
     spec.code_capacity = config.code_capacity;
     spec.build = build_;
+    spec.basis = b;
+    spec.weights = config.weights[basis];
     for (size_t l = 0; l < layers; ++l) {
       spec.defects.push_back(st.rounds[l].events[basis]);
       if (!config.erasure) continue;
@@ -412,7 +488,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
       }
       spec.erasures.push_back(image);
     }
-    WindowDecoder decoder(spec, static_cast<bool>(on_window) && !measure_costs_);
+    WindowDecoder decoder(spec, geometry_of(d), static_cast<bool>(on_window) && !measure_costs_);
     decoder.set_measure_costs(measure_costs_);
     decoder.run();
     const WindowResult& result = decoder.result();
@@ -464,6 +540,9 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     stat.growth_steps = result.growth_steps;
     stat.clusters = result.clusters;
     stat.peel_entries = result.peel_entries;
+    stat.epoch = st.rounds.front().epoch->number;
+    stat.code_capacity = config.code_capacity;
+    stat.weights = spec.weights;
     stats_.push_back(stat);
     if (on_window) on_window(stream, b, decoder);
   }

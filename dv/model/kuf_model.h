@@ -46,12 +46,26 @@ enum Role : uint8_t { kRoleOff = 0, kRoleNeighbour = 1, kRoleBoundary = 2 };
 
 constexpr int kWordRootLsb = 0;
 constexpr uint32_t kWordRootMask = 0x1fff;
-constexpr int kWordHalfLsb = 13;
-constexpr int kWordDefect = 19;
-constexpr int kWordParity = 20;
-constexpr int kWordErasure = 21;
-constexpr int kWordBusy = 22;
-constexpr int kWordBhalf = 23;
+constexpr int kWordGrowthLsb = 13;
+constexpr uint32_t kWordGrowthMask = 0x7;
+constexpr int kWordFullLsb = 16;
+constexpr uint32_t kWordFullMask = 0x1f;
+constexpr int kWordDefect = 21;
+constexpr int kWordParity = 22;
+constexpr int kWordBusy = 23;
+constexpr int kFullBits = 5;  // ports NW, NE, SW, SE, then UP at bit 4
+constexpr int kGrowthMax = 7;
+
+// Edge classes in the order of the WEIGHTS register
+constexpr int kClassNWSE = 0;
+constexpr int kClassNESW = 1;
+constexpr int kClassTime = 2;
+constexpr int kClassBoundary = 3;
+constexpr int kClasses = 4;
+constexpr int kWeightMin = 1;
+constexpr int kWeightMax = 7;
+constexpr int kWeightUnit = 2;
+constexpr uint32_t kWeightsReset = 0x22222222;
 
 enum class Basis : uint8_t { X = 0, Z = 1, Both = 2 };
 enum class DropCause : uint8_t { Overflow = 0, Framing = 1 };
@@ -59,6 +73,11 @@ enum class Phase : uint8_t { Load, Merge, Odd, Grow };
 
 using TileBits = std::bitset<kTiles>;
 using DataBits = std::bitset<kDataBits>;
+
+// Weights of one basis in class order, and of both bases (X, then Z)
+using ClassWeights = std::array<int, kClasses>;
+using WeightTable = std::array<ClassWeights, 2>;
+constexpr ClassWeights kUnitWeights = {kWeightUnit, kWeightUnit, kWeightUnit, kWeightUnit};
 
 // Invariant or usage failure inside the model
 class ModelError : public std::runtime_error {
@@ -84,7 +103,21 @@ struct BuildSize {
   }
 };
 
-// Run-time configuration (the CONFIG register plus the round period)
+// WEIGHTS register: 4-bit field 4 * basis + class. Fields are taken as they
+// stand, so a decoded word may hold the refused values 0 and 8 to 15.
+uint32_t weights_word(const WeightTable& weights);
+WeightTable weights_of_word(uint32_t word);
+// Empty when every weight is 1 to 7
+std::string check_weights(const ClassWeights& weights);
+
+// Weights of one basis from its classes' error probabilities in parts per
+// million (1 to 499,999): w = floor(7 L / L_max + 0.5) clamped to 1..7, with
+// L = ln((1e6 - p) / p) and L_max the largest L of the four classes
+ClassWeights weights_from_ppm(const std::array<long, kClasses>& ppm);
+uint32_t weights_word_from_ppm(const std::array<std::array<long, kClasses>, 2>& ppm);
+
+// Run-time configuration: the CONFIG register, the weights taken in with it
+// and the round period
 struct Config {
   int distance = 17;
   int window = 34;
@@ -93,6 +126,7 @@ struct Config {
   bool erasure = false;
   int streams = 1;
   bool logical_output = false;
+  WeightTable weights = {kUnitWeights, kUnitWeights};  // [basis][class]
   uint32_t round_period = 575;
   BuildSize build;
 
@@ -103,7 +137,8 @@ struct Config {
   std::string check() const;
   bool valid() const { return check().empty(); }
   bool same_format(const Config& other) const;
-  // The seven CONFIG fields, without the round period and the build
+  // The seven CONFIG fields and the eight weights, without the round period
+  // and the build
   bool same_set(const Config& other) const;
 };
 
@@ -153,6 +188,14 @@ class Geometry {
     return position_tiles_[position];
   }
 
+  // Physical class of a spatial port's edge in a basis (kClassBoundary for a
+  // boundary port, -1 for an off port). A neighbour edge takes the physical
+  // diagonal between its two stabilizers, so for a Z window the array's NW-SE
+  // ports are the physical NE-SW class.
+  int edge_class(Basis basis, int tile, int port) const;
+  // Class of physical data qubit (r, c) in a basis: its edge's class
+  int qubit_class(Basis basis, int r, int c) const;
+
  private:
   int distance_;
   BuildSize build_;
@@ -175,7 +218,15 @@ struct WindowSpec {
   std::vector<TileBits> defects;   // per layer, tile order
   std::vector<DataBits> erasures;  // per layer, array data positions (a * data_cols + b); may be empty
   BuildSize build;
+  // Weights of the window's basis in physical class order. The basis only
+  // places the classes on the array; defects and erasures are array images.
+  Basis basis = Basis::X;
+  ClassWeights weights = kUnitWeights;
 };
+
+// Tile weight slots of a window (slot 0 ports NW and SE, slot 1 NE and SW,
+// slot 2 time, slot 3 boundary), from its basis and class weights
+ClassWeights tile_slot_weights(Basis basis, const ClassWeights& weights);
 
 struct PhaseState {
   Phase phase;
@@ -208,6 +259,9 @@ struct WindowResult {
 class WindowDecoder {
  public:
   explicit WindowDecoder(const WindowSpec& spec, bool keep_phases = true);
+  // With a geometry of the spec's distance and build, shared between windows
+  WindowDecoder(const WindowSpec& spec, std::shared_ptr<const Geometry> geometry,
+                bool keep_phases = true);
 
   // Full sequence: LOAD, then MERGE (ODD, GROW, MERGE)* , PEEL, commit
   void run();
@@ -222,11 +276,17 @@ class WindowDecoder {
   void check_invariants() const;  // throws ModelError
 
   const WindowSpec& spec() const { return spec_; }
-  const Geometry& geometry() const { return geometry_; }
+  const Geometry& geometry() const { return *geometry_; }
   Role role(int layer, int tile, int port) const;
   int neighbour_id(int layer, int tile, int port) const;  // 0 for boundary, -1 for off
+  // Weight of the edge on a port (0 for an off port)
+  int weight(int layer, int tile, int port) const;
   uint32_t word(int layer, int tile) const;
+  int growth(int layer, int tile) const { return growth_[vertex(layer, tile)]; }
+  // Full bit of any port, the down port read from the layer below
   bool fully_grown(int layer, int tile, int port) const;
+  // The edge rule itself: erased, or the growth counts reach the weight
+  bool edge_rule(int layer, int tile, int port) const;
   const std::vector<PhaseState>& phases() const { return phases_; }
   const std::vector<PeelEdge>& edges() const { return edges_; }
   const WindowResult& result() const { return result_; }
@@ -248,17 +308,20 @@ class WindowDecoder {
   void components(std::vector<int>& root_of, std::vector<uint8_t>& parity_of) const;
 
   WindowSpec spec_;
-  Geometry geometry_;
+  std::shared_ptr<const Geometry> geometry_;
   int tiles_;
   bool keep_phases_;
   int vertices_;
   int step_ = 0;
+  int port_class_[kTiles][kLinks];  // physical class per spatial port, -1 off
+  int weights_[kTiles][kLinks];     // weight per spatial port, 0 off
+  std::vector<int> code_tiles_;
   std::vector<uint32_t> root_;
-  std::vector<uint8_t> half_;
-  std::vector<uint8_t> bhalf_;
+  std::vector<uint8_t> growth_;
+  std::vector<uint8_t> full_;    // NW, NE, SW, SE, UP
+  std::vector<uint8_t> erased_;  // erased spatial ports, kept for the edge rule
   std::vector<uint8_t> defect_;
   std::vector<uint8_t> parity_;
-  std::vector<uint8_t> erasure_;
   std::vector<uint8_t> busy_;
   std::vector<uint8_t> cluster_parity_;  // per vertex: parity of its cluster after MERGE
   std::vector<uint32_t> previous_root_;
@@ -308,14 +371,22 @@ struct WindowStats {
   int growth_steps = 0;
   int clusters = 0;
   int peel_entries = 0;
+  uint64_t epoch = 0;              // number of the epoch it was decoded under
+  bool code_capacity = false;
+  ClassWeights weights = kUnitWeights;  // class weights of its basis
 };
 
 class Model {
  public:
   explicit Model(const Config& config = Config());
 
-  // CONFIG write in the cycle it takes effect, after the first beats of that cycle
+  // CONFIG write in the cycle it takes effect, after the first beats of that
+  // cycle. The set takes its weights from the WEIGHTS register, never from
+  // config.weights.
   WriteResult write_config(const Config& config);
+  // WEIGHTS write: stages the word, which reads back whole
+  void write_weights(uint32_t word) { weights_word_ = word; }
+  uint32_t weights_register() const { return weights_word_; }
   const BuildSize& build() const { return build_; }
   // ACTIVE, CONFIG and STATUS.PENDING
   const Config& config() const { return newest_->config; }
@@ -326,7 +397,8 @@ class Model {
   const Config& next_packet_config() const;
   const EpochRef& newest() const { return newest_; }
   int epochs_in_use() const;
-  // A valid set that differs from the newest epoch in place, which needs an entry
+  // A valid set that differs from the newest epoch in place, which needs an
+  // entry (with the staged weights, as write_config would take it)
   bool needs_epoch(const Config& config) const;
   void set_round_period(uint32_t cycles) { round_period_ = cycles ? cycles : 1; }
 
@@ -392,7 +464,11 @@ class Model {
     bool observable[2] = {false, false};  // X-basis, Z-basis
   };
 
+  // A written CONFIG set as the model takes it: build, round period and
+  // staged weights
+  Config taken(const Config& written) const;
   bool opens_now() const;
+  const std::shared_ptr<const Geometry>& geometry_of(int distance);
   void open_epoch(const Config& config);
   void release(const EpochRef& epoch);
   void try_windows(int stream);
@@ -403,6 +479,8 @@ class Model {
   std::vector<EpochRef> table_;  // epochs in use, and the newest
   std::unique_ptr<Config> pending_;
   Config written_;
+  uint32_t weights_word_ = kWeightsReset;
+  std::array<std::shared_ptr<const Geometry>, kDistanceMax + 1> geometries_{};
   std::array<Stream, kStreams> streams_;
   std::array<std::deque<Record>, kStreams> records_;
   std::vector<WindowStats> stats_;

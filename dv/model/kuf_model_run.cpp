@@ -1,10 +1,14 @@
 // Standalone runs of the reference model: accuracy and decode-cost estimate
 #include <algorithm>
+#include <atomic>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <mutex>
 #include <random>
 #include <string>
+#include <thread>
 #include <vector>
 
 #include "kuf_model.h"
@@ -24,13 +28,22 @@ struct Options {
   int distance = 17;
   int streams = 1;
   std::string defs = kDefinitionsPath;
+  long data_ppm = 2000;
+  long measurement_ppm = 20000;
+  int threads = 1;
+  long block = 500;
+  long min_failures = 100;
+  long stop_at = 0;
 };
 
 [[noreturn]] void usage() {
   std::fprintf(stderr,
                "usage: kuf_model_run accuracy [--shots N] [--p P] [--rounds R] [--seed S]\n"
                "       kuf_model_run estimate [--distance D] [--streams S] [--rounds N] [--p P]\n"
-               "                              [--seed S] [--defs FILE]\n");
+               "                              [--seed S] [--defs FILE]\n"
+               "       kuf_model_run weights [--distance D] [--shots N] [--data-ppm P]\n"
+               "                             [--measurement-ppm P] [--seed S] [--threads T]\n"
+               "                             [--min-failures F] [--stop-at F]\n");
   std::exit(2);
 }
 
@@ -57,6 +70,16 @@ Options parse(int argc, char** argv) {
       o.streams = std::stoi(value);
     } else if (arg == "--defs") {
       o.defs = value;
+    } else if (arg == "--data-ppm") {
+      o.data_ppm = std::stol(value);
+    } else if (arg == "--measurement-ppm") {
+      o.measurement_ppm = std::stol(value);
+    } else if (arg == "--threads") {
+      o.threads = std::max(1, std::stoi(value));
+    } else if (arg == "--min-failures") {
+      o.min_failures = std::stol(value);
+    } else if (arg == "--stop-at") {
+      o.stop_at = std::stol(value);
     } else {
       usage();
     }
@@ -112,6 +135,148 @@ int run_accuracy(const Options& o) {
   const bool met = rate[1] < rate[0];
   std::printf("accuracy target (d=9 below d=5): %s\n", met ? "met" : "NOT met");
   return met ? 0 : 1;
+}
+
+// Wilson score interval at 95%
+void wilson(long failures, long shots, double& low, double& high) {
+  const double z = 1.959964;
+  const double n = static_cast<double>(shots);
+  const double rate = static_cast<double>(failures) / n;
+  const double centre = (rate + z * z / (2 * n)) / (1 + z * z / n);
+  const double half = z * std::sqrt(rate * (1 - rate) / n + z * z / (4 * n * n)) / (1 + z * z / n);
+  low = std::max(0.0, centre - half);
+  high = std::min(1.0, centre + half);
+}
+
+// The same shots decoded with every weight 2 and with the weights derived
+// from the error rates. Shots come in blocks with a seed of their own, so the
+// figures do not depend on the thread count.
+int run_weights(const Options& o) {
+  const int d = o.distance;
+  const std::array<long, kClasses> ppm = {o.data_ppm, o.data_ppm, o.measurement_ppm, o.data_ppm};
+  const WeightTable derived = {weights_from_ppm(ppm), weights_from_ppm(ppm)};
+  const NoiseRates rates = NoiseRates::from_ppm({ppm, ppm});
+  Config unweighted;
+  unweighted.distance = d;
+  unweighted.window = 2 * d;
+  unweighted.basis = Basis::Both;
+  Config weighted = unweighted;
+  weighted.weights = derived;
+  const long blocks = (o.shots + o.block - 1) / o.block;
+  std::printf("accuracy-weights: phenomenological, data errors %ld ppm, measurement errors %ld "
+              "ppm, d = %d, W = %d, up to %ld shots of %d rounds, seed %llu, %d threads\n",
+              o.data_ppm, o.measurement_ppm, d, 2 * d, o.shots, d + 1,
+              static_cast<unsigned long long>(o.seed), o.threads);
+  std::printf("weights: unweighted 0x%08x, derived 0x%08x\n", weights_word({kUnitWeights, kUnitWeights}),
+              weights_word(derived));
+  std::fflush(stdout);
+
+  struct Counts {
+    long fail_x[2] = {0, 0};
+    long fail_z[2] = {0, 0};
+    long fail[2] = {0, 0};
+    long both = 0;
+    long shots = 0;
+  };
+  // With a stop count the run ends at the shortest prefix of blocks, in
+  // block order, whose unweighted failures reach it
+  std::vector<Counts> per_block(static_cast<size_t>(blocks));
+  std::vector<uint8_t> done(static_cast<size_t>(blocks), 0);
+  long prefix = 0;
+  long prefix_failures = 0;
+  std::mutex lock;
+  std::atomic<long> next_block{0};
+  std::atomic<bool> stop{false};
+  const auto start = std::chrono::steady_clock::now();
+  auto worker = [&]() {
+    Model models[2] = {Model(unweighted), Model(weighted)};
+    for (long block = next_block++; block < blocks && !stop; block = next_block++) {
+      Counts counts;
+      NoisyStream source(d, rates, o.seed * 1000003ULL + static_cast<uint64_t>(d) * 7919ULL +
+                                       static_cast<uint64_t>(block) * 104729ULL);
+      const long first = block * o.block;
+      const long last = std::min(o.shots, first + o.block);
+      for (long shot = first; shot < last; ++shot) {
+        source.reset();
+        uint64_t cycle = static_cast<uint64_t>(shot) * static_cast<uint64_t>(d + 1) *
+                         unweighted.round_period;
+        for (int r = 0; r <= d; ++r) {
+          const RoundInput round = source.round(r == d, cycle);
+          for (Model& model : models) model.push_round(0, round);
+          cycle += unweighted.round_period;
+        }
+        bool failed[2];
+        for (int m = 0; m < 2; ++m) {
+          Record record;
+          while (models[m].pop_record(0, record)) {
+          }
+          const bool bad_x = models[m].observable(0, Basis::X) != source.logical(Basis::X);
+          const bool bad_z = models[m].observable(0, Basis::Z) != source.logical(Basis::Z);
+          counts.fail_x[m] += bad_x;
+          counts.fail_z[m] += bad_z;
+          failed[m] = bad_x || bad_z;
+          counts.fail[m] += failed[m];
+        }
+        counts.both += failed[0] && failed[1];
+        ++counts.shots;
+      }
+      std::lock_guard<std::mutex> guard(lock);
+      per_block[block] = counts;
+      done[block] = 1;
+      while (prefix < blocks && done[prefix] && !(o.stop_at > 0 && prefix_failures >= o.stop_at)) {
+        prefix_failures += per_block[prefix].fail[0];
+        ++prefix;
+      }
+      if (o.stop_at > 0 && prefix_failures >= o.stop_at) stop = true;
+    }
+  };
+  std::vector<std::thread> threads;
+  for (int t = 1; t < o.threads; ++t) threads.emplace_back(worker);
+  worker();
+  for (std::thread& thread : threads) thread.join();
+  Counts total;
+  for (long block = 0; block < prefix; ++block) {
+    const Counts& counts = per_block[block];
+    for (int m = 0; m < 2; ++m) {
+      total.fail_x[m] += counts.fail_x[m];
+      total.fail_z[m] += counts.fail_z[m];
+      total.fail[m] += counts.fail[m];
+    }
+    total.both += counts.both;
+    total.shots += counts.shots;
+  }
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  double low[2];
+  double high[2];
+  std::printf("%-11s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
+              "rate", "95% interval (Wilson)");
+  for (int m = 0; m < 2; ++m) {
+    wilson(total.fail[m], total.shots, low[m], high[m]);
+    std::printf("%-11s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n", m ? "weighted" : "unweighted",
+                total.fail_x[m], total.fail_z[m], total.fail[m],
+                static_cast<double>(total.fail[m]) / static_cast<double>(total.shots), low[m],
+                high[m]);
+  }
+  std::printf("paired shots: %ld fail in both, %ld only unweighted, %ld only weighted; %ld shots, "
+              "%.0f s\n",
+              total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
+              seconds);
+  if (o.stop_at > 0) {
+    std::printf("shots: blocks of %ld in order until %ld unweighted failures, at most %ld\n",
+                o.block, o.stop_at, o.shots);
+  }
+  const bool complete = o.stop_at > 0 ? (prefix_failures >= o.stop_at || prefix == blocks)
+                                      : prefix == blocks;
+  const bool enough = complete && total.fail[0] >= o.min_failures;
+  if (!enough) {
+    std::printf("fewer than %ld unweighted failures: too few shots for the comparison\n",
+                o.min_failures);
+  }
+  const bool apart = high[1] < low[0];
+  std::printf("weighted below unweighted with the intervals apart: %s\n", apart ? "met" : "NOT met");
+  return enough && apart ? 0 : 1;
 }
 
 struct CostModel {
@@ -240,6 +405,7 @@ int main(int argc, char** argv) {
   try {
     if (o.mode == "accuracy") return run_accuracy(o);
     if (o.mode == "estimate") return run_estimate(o);
+    if (o.mode == "weights") return run_weights(o);
   } catch (const ModelError& e) {
     std::fprintf(stderr, "model error: %s\n", e.what());
     return 1;

@@ -1,7 +1,8 @@
-// Phenomenological noise shots shared by the model's accuracy run and the harness
+// Phenomenological noise shots shared by the model's accuracy runs and the harness
 #ifndef KUF_NOISE_H
 #define KUF_NOISE_H
 
+#include <array>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -26,11 +27,50 @@ inline std::vector<uint8_t> raw_syndrome(const Geometry& geometry, Basis basis,
   return out;
 }
 
-// Phenomenological noise source for one stream
+// Error probabilities per basis and edge class. A data qubit's error that a
+// basis sees (Z errors for X, X errors for Z) has the probability of the
+// qubit's edge class in that basis, and a measurement error that of TIME.
+struct NoiseRates {
+  std::array<std::array<double, kClasses>, 2> p{};  // [basis][class]
+  bool erasure = false;
+  double erase = 0.0;  // erasure probability per qubit and noisy round
+
+  static NoiseRates uniform(double probability) {
+    return phenomenological(probability, probability);
+  }
+  static NoiseRates phenomenological(double data, double measurement) {
+    NoiseRates rates;
+    for (auto& basis : rates.p) basis = {data, data, measurement, data};
+    return rates;
+  }
+  static NoiseRates from_ppm(const std::array<std::array<long, kClasses>, 2>& ppm) {
+    NoiseRates rates;
+    for (int b = 0; b < 2; ++b) {
+      for (int c = 0; c < kClasses; ++c) rates.p[b][c] = static_cast<double>(ppm[b][c]) * 1e-6;
+    }
+    return rates;
+  }
+};
+
+// Noise source for one stream. Each noisy round flips every data qubit's Z
+// and X error, then draws erasures (an erased qubit takes a random Pauli),
+// then flips the X and then the Z measurements. The final round is perfect.
+// With uniform rates and erasure off the draws are those of release 1.0.
 class NoisyStream {
  public:
   NoisyStream(int distance, double p, uint64_t seed)
-      : geometry_(distance), d_(distance), p_(p), rng_(seed) {
+      : NoisyStream(distance, NoiseRates::uniform(p), seed) {}
+  NoisyStream(int distance, const NoiseRates& rates, uint64_t seed)
+      : geometry_(distance), d_(distance), rates_(rates), rng_(seed) {
+    for (int b = 0; b < 2; ++b) {
+      const Basis basis = b == 0 ? Basis::X : Basis::Z;
+      qubit_rate_[b].resize(d_ * d_);
+      for (int r = 0; r < d_; ++r) {
+        for (int c = 0; c < d_; ++c) {
+          qubit_rate_[b][r * d_ + c] = rates_.p[b][geometry_.qubit_class(basis, r, c)];
+        }
+      }
+    }
     reset();
   }
   void reset() {
@@ -42,14 +82,23 @@ class NoisyStream {
     RoundInput in;
     if (!final) {
       for (int b = 0; b < 2; ++b) {
-        for (auto& e : errors_[b]) e ^= unit_(rng_) < p_;
+        for (int q = 0; q < d_ * d_; ++q) errors_[b][q] ^= unit_(rng_) < qubit_rate_[b][q];
+      }
+    }
+    if (rates_.erasure) {
+      in.erasure.assign(d_ * d_, 0);
+      for (int q = 0; q < d_ * d_ && !final; ++q) {
+        if (unit_(rng_) >= rates_.erase) continue;
+        in.erasure[q] = 1;
+        errors_[0][q] ^= unit_(rng_) < 0.5;
+        errors_[1][q] ^= unit_(rng_) < 0.5;
       }
     }
     in.x = raw_syndrome(geometry_, Basis::X, errors_[0]);
     in.z = raw_syndrome(geometry_, Basis::Z, errors_[1]);
     if (!final) {
-      for (auto& bit : in.x) bit ^= unit_(rng_) < p_;
-      for (auto& bit : in.z) bit ^= unit_(rng_) < p_;
+      for (auto& bit : in.x) bit ^= unit_(rng_) < rates_.p[0][kClassTime];
+      for (auto& bit : in.z) bit ^= unit_(rng_) < rates_.p[1][kClassTime];
     }
     in.final = final;
     in.cycle = cycle;
@@ -69,11 +118,13 @@ class NoisyStream {
   }
   const std::vector<uint8_t>& z_errors() const { return errors_[0]; }
   const std::vector<uint8_t>& x_errors() const { return errors_[1]; }
+  const NoiseRates& rates() const { return rates_; }
 
  private:
   Geometry geometry_;
   int d_;
-  double p_;
+  NoiseRates rates_;
+  std::vector<double> qubit_rate_[2];
   std::mt19937_64 rng_;
   std::uniform_real_distribution<double> unit_{0.0, 1.0};
   std::vector<uint8_t> errors_[2];

@@ -78,6 +78,43 @@ Geometry::Geometry(int distance, const BuildSize& build) : distance_(distance), 
   }
 }
 
+int Geometry::edge_class(Basis basis, int tile, int port) const {
+  const Role r = role(tile, port);
+  if (r == kRoleOff) return -1;
+  if (r == kRoleBoundary) return kClassBoundary;
+
+  // Array displacement to the diagonal neighbour, then the physical one
+  static const int other_di[kLinks] = {-1, -1, 1, 1};
+  static const int other_dj[kLinks] = {-1, 1, -1, 1};
+  int di = other_di[port];
+  int dj = other_dj[port];
+  if (basis == Basis::Z) {
+    // Array plaquette (i, j) is physical plaquette (j, d - i)
+    const int physical_di = dj;
+    const int physical_dj = -di;
+    di = physical_di;
+    dj = physical_dj;
+  }
+  return di == dj ? kClassNWSE : kClassNESW;
+}
+
+int Geometry::qubit_class(Basis basis, int r, int c) const {
+  const int position = array_position(basis, r, c);
+  const int tile = position_tiles_[position].at(0);
+  for (int port = 0; port < kLinks; ++port) {
+    if (role_[tile][port] != kRoleOff && data_[tile][port] == position) {
+      return edge_class(basis, tile, port);
+    }
+  }
+  throw ModelError("qubit_class: qubit outside the code");
+}
+
+ClassWeights tile_slot_weights(Basis basis, const ClassWeights& weights) {
+  ClassWeights slots = weights;
+  if (basis == Basis::Z) std::swap(slots[0], slots[1]);
+  return slots;
+}
+
 int Geometry::array_position(Basis basis, int r, int c) const {
   if (basis == Basis::Z) return (distance_ - 1 - c) * data_cols() + r;
   return r * data_cols() + c;
@@ -89,10 +126,17 @@ int Geometry::physical_index(Basis basis, int a, int b) const {
 }
 
 WindowDecoder::WindowDecoder(const WindowSpec& spec, bool keep_phases)
-    : spec_(spec),
-      geometry_(spec.distance, spec.build),
-      tiles_(spec.build.tiles()),
+    : WindowDecoder(spec, std::make_shared<const Geometry>(spec.distance, spec.build),
+                    keep_phases) {}
+
+WindowDecoder::WindowDecoder(const WindowSpec& spec, std::shared_ptr<const Geometry> geometry,
+                             bool keep_phases)
+    : spec_(spec), geometry_(std::move(geometry)), tiles_(spec.build.tiles()),
       keep_phases_(keep_phases) {
+  if (!geometry_ || geometry_->distance() != spec_.distance ||
+      !(geometry_->build() == spec_.build)) {
+    throw ModelError("window: geometry of another distance or build");
+  }
   if (spec_.layers < 1 || spec_.layers > spec_.build.max_window) {
     throw ModelError("window: bad layer count " + std::to_string(spec_.layers));
   }
@@ -105,12 +149,24 @@ WindowDecoder::WindowDecoder(const WindowSpec& spec, bool keep_phases)
   if (!spec_.erasures.empty() && static_cast<int>(spec_.erasures.size()) != spec_.layers) {
     throw ModelError("window: erasures must be empty or one entry per layer");
   }
+  if (spec_.basis != Basis::X && spec_.basis != Basis::Z) {
+    throw ModelError("window: basis must be X or Z");
+  }
+  const std::string fault = check_weights(spec_.weights);
+  if (!fault.empty()) throw ModelError("window: " + fault);
+  for (int t = 0; t < tiles_; ++t) {
+    for (int port = 0; port < kLinks; ++port) {
+      port_class_[t][port] = geometry_->edge_class(spec_.basis, t, port);
+      weights_[t][port] = port_class_[t][port] < 0 ? 0 : spec_.weights[port_class_[t][port]];
+    }
+    if (geometry_->in_code(t)) code_tiles_.push_back(t);
+  }
   vertices_ = spec_.layers * tiles_;
 }
 
 Role WindowDecoder::role(int layer, int tile, int port) const {
-  if (!geometry_.in_code(tile)) return kRoleOff;
-  if (port < kLinks) return geometry_.role(tile, port);
+  if (!geometry_->in_code(tile)) return kRoleOff;
+  if (port < kLinks) return geometry_->role(tile, port);
   if (spec_.code_capacity) return kRoleOff;
   if (port == kPortUp) {
     if (layer == spec_.layers - 1) return spec_.final ? kRoleOff : kRoleBoundary;
@@ -123,34 +179,43 @@ int WindowDecoder::neighbour_id(int layer, int tile, int port) const {
   const Role r = role(layer, tile, port);
   if (r == kRoleOff) return -1;
   if (r == kRoleBoundary) return 0;
-  if (port < kLinks) return 1 + layer * tiles_ + geometry_.neighbour(tile, port);
+  if (port < kLinks) return 1 + layer * tiles_ + geometry_->neighbour(tile, port);
   if (port == kPortUp) return 1 + (layer + 1) * tiles_ + tile;
   return 1 + (layer - 1) * tiles_ + tile;
 }
 
+int WindowDecoder::weight(int layer, int tile, int port) const {
+  const Role r = role(layer, tile, port);
+  if (r == kRoleOff) return 0;
+  if (port >= kLinks) return spec_.weights[kClassTime];
+  return weights_[tile][port];
+}
+
 bool WindowDecoder::fully_grown(int layer, int tile, int port) const {
+  if (role(layer, tile, port) == kRoleOff) return false;
+  if (port == kPortDown) return (full_[vertex(layer - 1, tile)] >> kPortUp) & 1;
+  return (full_[vertex(layer, tile)] >> port) & 1;
+}
+
+bool WindowDecoder::edge_rule(int layer, int tile, int port) const {
   const Role r = role(layer, tile, port);
   if (r == kRoleOff) return false;
   const int v = vertex(layer, tile);
-  if (!((half_[v] >> port) & 1)) return false;
-  if (r == kRoleBoundary) return bhalf_[v] != 0;
-  if (port < kLinks) {
-    const int u = vertex(layer, geometry_.neighbour(tile, port));
-    return (half_[u] >> (3 - port)) & 1;
-  }
-  if (port == kPortUp) return (half_[vertex(layer + 1, tile)] >> kPortDown) & 1;
-  return (half_[vertex(layer - 1, tile)] >> kPortUp) & 1;
+  if (port < kLinks && ((erased_[v] >> port) & 1)) return true;
+  const int w = weight(layer, tile, port);
+  if (r == kRoleBoundary) return growth_[v] >= w;
+  const int u = neighbour_id(layer, tile, port) - 1;
+  return growth_[v] + growth_[u] >= w;
 }
 
 uint32_t WindowDecoder::word(int layer, int tile) const {
   const int v = vertex(layer, tile);
   uint32_t w = root_[v] & kWordRootMask;
-  w |= static_cast<uint32_t>(half_[v]) << kWordHalfLsb;
+  w |= static_cast<uint32_t>(growth_[v]) << kWordGrowthLsb;
+  w |= static_cast<uint32_t>(full_[v]) << kWordFullLsb;
   w |= static_cast<uint32_t>(defect_[v]) << kWordDefect;
   w |= static_cast<uint32_t>(parity_[v]) << kWordParity;
-  w |= static_cast<uint32_t>(erasure_[v]) << kWordErasure;
   w |= static_cast<uint32_t>(busy_[v]) << kWordBusy;
-  w |= static_cast<uint32_t>(bhalf_[v]) << kWordBhalf;
   return w;
 }
 
@@ -169,18 +234,18 @@ void WindowDecoder::record(Phase phase) {
 
 void WindowDecoder::load() {
   root_.assign(vertices_, 0);
-  half_.assign(vertices_, 0);
-  bhalf_.assign(vertices_, 0);
+  growth_.assign(vertices_, 0);
+  full_.assign(vertices_, 0);
+  erased_.assign(vertices_, 0);
   defect_.assign(vertices_, 0);
   parity_.assign(vertices_, 0);
-  erasure_.assign(vertices_, 0);
   busy_.assign(vertices_, 0);
   cluster_parity_.assign(vertices_, 0);
   for (int l = 0; l < spec_.layers; ++l) {
     for (int t = 0; t < tiles_; ++t) {
       const int v = vertex(l, t);
       root_[v] = static_cast<uint32_t>(v + 1);
-      if (spec_.defects[l][t] && !geometry_.in_code(t)) {
+      if (spec_.defects[l][t] && !geometry_->in_code(t)) {
         throw ModelError("window: defect outside the code at " + where(l, t));
       }
       defect_[v] = spec_.defects[l][t];
@@ -189,22 +254,21 @@ void WindowDecoder::load() {
     if (spec_.erasures.empty()) continue;
     const DataBits& image = spec_.erasures[l];
     for (int position = 0; position < kDataBits; ++position) {
-      if (image[position] && geometry_.tiles_of_position(position).empty()) {
+      if (image[position] && geometry_->tiles_of_position(position).empty()) {
         throw ModelError("window: erasure outside the code at position " +
                          std::to_string(position));
       }
     }
     for (int t = 0; t < tiles_; ++t) {
-      if (!geometry_.in_code(t)) continue;
+      if (!geometry_->in_code(t)) continue;
       const int v = vertex(l, t);
       for (int port = 0; port < kLinks; ++port) {
-        if (geometry_.role(t, port) == kRoleOff) continue;
-        if (!image[geometry_.data_position(t, port)]) continue;
-        half_[v] |= 1u << port;
-        if (geometry_.role(t, port) == kRoleBoundary) bhalf_[v] = 1;
-        erasure_[v] = 1;
+        if (geometry_->role(t, port) == kRoleOff) continue;
+        if (!image[geometry_->data_position(t, port)]) continue;
+        erased_[v] |= 1u << port;
       }
-      busy_[v] = erasure_[v];
+      full_[v] = erased_[v];
+      busy_[v] = erased_[v] != 0;
     }
   }
   previous_root_ = root_;
@@ -233,15 +297,25 @@ void WindowDecoder::components(std::vector<int>& root_of,
     b = find(b);
     if (a != b) parent[a] = b;
   };
+  // Each neighbour edge once (spatial from port SW or SE, time from below)
   for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < tiles_; ++t) {
-      if (!geometry_.in_code(t)) continue;
+    for (int t : code_tiles_) {
       const int v = vertex(l, t);
-      for (int port = 0; port < kPorts; ++port) {
-        if (!fully_grown(l, t, port)) continue;
-        const int id = neighbour_id(l, t, port);
-        unite(v, id == 0 ? vertices_ : id - 1);
+      const uint8_t full = full_[v];
+      if (!full) continue;
+      for (int port = 0; port < kLinks; ++port) {
+        if (!((full >> port) & 1)) continue;
+        const Role r = geometry_->role(t, port);
+        if (r == kRoleBoundary) {
+          unite(v, vertices_);
+        } else if (r == kRoleNeighbour && port >= kPortSW) {
+          unite(v, vertex(l, geometry_->neighbour(t, port)));
+        }
       }
+      if (!((full >> kPortUp) & 1)) continue;
+      const Role up = role(l, t, kPortUp);
+      if (up == kRoleBoundary) unite(v, vertices_);
+      if (up == kRoleNeighbour) unite(v, v + tiles_);
     }
   }
   std::vector<int> min_id(vertices_ + 1, -1);
@@ -302,11 +376,43 @@ int WindowDecoder::cluster_hops(const std::vector<int>& root_of, bool odd_only) 
 
 bool WindowDecoder::merge() {
   std::fill(busy_.begin(), busy_.end(), 0);
+  std::vector<int> work(tiles_, 0);
+
+  // Neighbour edges that the last growth filled, set at both ends (a time
+  // edge keeps its one bit in the lower layer). Every spatial edge is taken
+  // once, from its end at port SW or SE.
+  const int time_weight = spec_.weights[kClassTime];
+  for (int l = 0; l < spec_.layers; ++l) {
+    for (int t : code_tiles_) {
+      const int v = vertex(l, t);
+      for (int port = kPortSW; port <= kPortSE; ++port) {
+        if (geometry_->role(t, port) != kRoleNeighbour) continue;
+        const int u = vertex(l, geometry_->neighbour(t, port));
+        const uint8_t bit = static_cast<uint8_t>(1u << port);
+        const uint8_t far_bit = static_cast<uint8_t>(1u << (3 - port));
+        const bool rule = ((erased_[v] >> port) & 1) || growth_[v] + growth_[u] >= weights_[t][port];
+        const bool stored = full_[v] & bit;
+        if (stored != static_cast<bool>(full_[u] & far_bit) || (stored && !rule)) {
+          throw ModelError("full bits off the edge rule at " + where(l, t));
+        }
+        if (stored || !rule) continue;
+        full_[v] |= bit;
+        full_[u] |= far_bit;
+      }
+      if (role(l, t, kPortUp) != kRoleNeighbour) continue;
+      const int u = v + tiles_;
+      const uint8_t bit = static_cast<uint8_t>(1u << kPortUp);
+      const bool rule = growth_[v] + growth_[u] >= time_weight;
+      const bool stored = full_[v] & bit;
+      if (stored && !rule) throw ModelError("full time edge off its rule at " + where(l, t));
+      if (!stored && rule) full_[v] |= bit;
+    }
+  }
+
   std::vector<int> root_of;
   std::vector<uint8_t> parity_of;
   components(root_of, parity_of);
   int tokens = 0;
-  std::vector<int> work(tiles_, 0);
   for (int v = 0; v < vertices_; ++v) {
     const uint32_t next = static_cast<uint32_t>(root_of[v]);
     if (next > root_[v]) {
@@ -354,46 +460,21 @@ void WindowDecoder::odd() {
 }
 
 void WindowDecoder::grow() {
-  const std::vector<uint8_t> old_half = half_;
-  const std::vector<uint8_t> old_bhalf = bhalf_;
   const std::vector<uint8_t> odd_flag = parity_;
   std::vector<int> work(tiles_, 0);
+  std::fill(busy_.begin(), busy_.end(), 0);
   for (int l = 0; l < spec_.layers; ++l) {
     for (int t = 0; t < tiles_; ++t) {
       const int v = vertex(l, t);
       if (!odd_flag[v]) continue;
       ++work[t];
-      for (int port = 0; port < kPorts; ++port) {
-        const Role r = role(l, t, port);
-        if (r == kRoleOff) continue;
-        const bool own_set = (old_half[v] >> port) & 1;
-        half_[v] |= 1u << port;
-        if (!own_set) continue;
-        if (r == kRoleBoundary) {
-          bhalf_[v] = 1;
-        } else if (port < kLinks) {
-          half_[vertex(l, geometry_.neighbour(t, port))] |= 1u << (3 - port);
-        } else if (port == kPortUp) {
-          half_[vertex(l + 1, t)] |= 1u << kPortDown;
-        } else {
-          half_[vertex(l - 1, t)] |= 1u << kPortUp;
-        }
-      }
-    }
-  }
-  // Busy at both ends of every changed edge
-  std::fill(busy_.begin(), busy_.end(), 0);
-  for (int l = 0; l < spec_.layers; ++l) {
-    for (int t = 0; t < tiles_; ++t) {
-      const int v = vertex(l, t);
-      const uint8_t changed = half_[v] ^ old_half[v];
-      if (!changed && bhalf_[v] == old_bhalf[v]) continue;
-      if (bhalf_[v] != old_bhalf[v]) busy_[v] = 1;
-      for (int port = 0; port < kPorts; ++port) {
-        if (!((changed >> port) & 1)) continue;
-        busy_[v] = 1;
-        const int id = neighbour_id(l, t, port);
-        if (id > 0) busy_[id - 1] = 1;
+      if (growth_[v] < kGrowthMax) ++growth_[v];
+      busy_[v] = 1;
+
+      // Boundary edges fill here, since the boundary sends no message
+      for (int port = 0; port <= kPortUp; ++port) {
+        if (role(l, t, port) != kRoleBoundary) continue;
+        if (growth_[v] >= weight(l, t, port)) full_[v] |= 1u << port;
       }
     }
   }
@@ -498,7 +579,7 @@ void WindowDecoder::commit() {
   result_.writeback.reset();
   for (const PeelEdge& e : edges_) {
     if (e.port < kLinks) {
-      if (e.layer < commit) result_.masks[e.layer].flip(geometry_.data_position(e.tile, e.port));
+      if (e.layer < commit) result_.masks[e.layer].flip(geometry_->data_position(e.tile, e.port));
       continue;
     }
     const Role r = role(e.layer, e.tile, e.port);
@@ -510,6 +591,37 @@ void WindowDecoder::commit() {
 }
 
 void WindowDecoder::check_invariants() const {
+  // Full bits against the edge rule
+  for (int l = 0; l < spec_.layers; ++l) {
+    for (int t = 0; t < tiles_; ++t) {
+      const int v = vertex(l, t);
+      if (growth_[v] > kGrowthMax) throw ModelError("growth count past 7 at " + where(l, t));
+      if (!geometry_->in_code(t)) {
+        if (full_[v] || growth_[v]) throw ModelError("growth outside the code at " + where(l, t));
+        continue;
+      }
+      for (int port = 0; port < kPorts; ++port) {
+        if (fully_grown(l, t, port) != edge_rule(l, t, port)) {
+          throw ModelError("full bit differs from the edge rule at " + where(l, t) + " port " +
+                           std::to_string(port));
+        }
+        if (port < kLinks && role(l, t, port) == kRoleNeighbour) {
+          const int u = vertex(l, geometry_->neighbour(t, port));
+          if (((full_[u] >> (3 - port)) & 1) != ((full_[v] >> port) & 1)) {
+            throw ModelError("ends of an edge disagree at " + where(l, t));
+          }
+        }
+      }
+      const uint8_t unused = static_cast<uint8_t>(~0u << kFullBits);
+      for (int port = 0; port < kFullBits; ++port) {
+        if (role(l, t, port) == kRoleOff && ((full_[v] >> port) & 1)) {
+          throw ModelError("full bit on an off port at " + where(l, t));
+        }
+      }
+      if (full_[v] & unused) throw ModelError("stray full bits at " + where(l, t));
+    }
+  }
+
   // Clusters at completion
   std::vector<int> root_of;
   std::vector<uint8_t> parity_of;
@@ -555,12 +667,12 @@ void WindowDecoder::check_invariants() const {
   }
   for (int l = 0; l < commit; ++l) {
     for (int t = 0; t < tiles_; ++t) {
-      if (!geometry_.in_code(t)) continue;
+      if (!geometry_->in_code(t)) continue;
       uint8_t s = time_flip[l][t];
       if (l > 0) s ^= time_flip[l - 1][t];
       for (int port = 0; port < kLinks; ++port) {
-        if (geometry_.role(t, port) == kRoleOff) continue;
-        s ^= result_.masks[l][geometry_.data_position(t, port)];
+        if (geometry_->role(t, port) == kRoleOff) continue;
+        s ^= result_.masks[l][geometry_->data_position(t, port)];
       }
       if (s != defect_[vertex(l, t)]) {
         throw ModelError("committed syndrome differs from the events at " + where(l, t));

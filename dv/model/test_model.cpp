@@ -1,4 +1,6 @@
 // Unit tests of the reference model
+#include <algorithm>
+#include <array>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -10,6 +12,8 @@
 #include <unistd.h>
 
 #include "kuf_model.h"
+#include "kuf_noise.h"
+#include "kuf_regs.h"
 
 using namespace kuf;
 
@@ -174,11 +178,16 @@ void test_hand_cases() {
     decoder.load();
     const uint32_t w8 = decoder.word(0, 8);
     const uint32_t w16 = decoder.word(0, 16);
-    CHECK(((w8 >> (kWordHalfLsb + kPortSE)) & 1) && ((w16 >> (kWordHalfLsb + kPortNW)) & 1),
-          "erased halves %s / %s", word_to_string(w8).c_str(), word_to_string(w16).c_str());
-    CHECK(((w8 >> kWordErasure) & 1) && ((w8 >> kWordBusy) & 1), "erasure and busy bits");
+    CHECK(((w8 >> kWordFullLsb) & kWordFullMask) == (1u << kPortSE) &&
+              ((w16 >> kWordFullLsb) & kWordFullMask) == (1u << kPortNW),
+          "erased edge full at both ends %s / %s", word_to_string(w8).c_str(),
+          word_to_string(w16).c_str());
+    CHECK(((w8 >> kWordBusy) & 1) && ((w16 >> kWordBusy) & 1) &&
+              !((decoder.word(0, 0) >> kWordBusy) & 1),
+          "busy on erasure");
     CHECK(((w8 >> kWordParity) & 1) && ((w8 >> kWordDefect) & 1), "parity from defect");
-    CHECK((w8 & kWordRootMask) == 9, "root of tile 8 is its ID");
+    CHECK((w8 & kWordRootMask) == 9 && ((w8 >> kWordGrowthLsb) & kWordGrowthMask) == 0,
+          "root of tile 8 is its ID, g is 0");
   }
   {
     WindowSpec spec = single_layer(3, {8});
@@ -232,8 +241,8 @@ void test_hand_cases() {
     WindowDecoder decoder(spec);
     decoder.run();
     const uint32_t w = decoder.word(1, 17);
-    CHECK((w & kWordRootMask) == 0 && ((w >> kWordBhalf) & 1), "open time boundary: %s",
-          word_to_string(w).c_str());
+    CHECK((w & kWordRootMask) == 0 && ((w >> (kWordFullLsb + kPortUp)) & 1),
+          "open time boundary: %s", word_to_string(w).c_str());
     CHECK(decoder.result().growth_steps == 2, "steps %d", decoder.result().growth_steps);
   }
 
@@ -247,17 +256,28 @@ void test_hand_cases() {
     for (const auto& state : phases) seen += std::string(phase_name(state.phase)) + " ";
     CHECK(seen == expected, "phase order %s", seen.c_str());
     if (phases.size() == 8) {
+      auto full = [](uint32_t word) { return (word >> kWordFullLsb) & kWordFullMask; };
+      auto growth = [](uint32_t word) { return (word >> kWordGrowthLsb) & kWordGrowthMask; };
       const uint32_t grow1 = phases[3].words[8];
-      CHECK(((grow1 >> kWordHalfLsb) & 0x3f) == 0x0f && !((grow1 >> kWordBhalf) & 1),
-            "after first GROW: %s", word_to_string(grow1).c_str());
+      CHECK(growth(grow1) == 1 && full(grow1) == 0, "after first GROW: %s",
+            word_to_string(grow1).c_str());
       CHECK(((grow1 >> kWordParity) & 1), "root keeps parity after GROW");
-      CHECK(!((phases[3].words[0] >> kWordHalfLsb) & 0x3f), "tile 0 untouched after step 1");
-      CHECK(((phases[3].words[0] >> kWordBusy) & 1) && ((phases[3].words[16] >> kWordBusy) & 1) &&
-                ((grow1 >> kWordBusy) & 1) && !((phases[3].words[24] >> kWordBusy) & 1),
-            "busy at both ends of changed edges after GROW");
+      CHECK(!full(phases[3].words[0]) && !growth(phases[3].words[0]),
+            "tile 0 untouched after step 1");
+      CHECK(((grow1 >> kWordBusy) & 1) && !((phases[3].words[0] >> kWordBusy) & 1) &&
+                !((phases[3].words[16] >> kWordBusy) & 1) &&
+                !((phases[3].words[24] >> kWordBusy) & 1),
+            "busy on the odd vertex alone after GROW");
       CHECK(!((phases[1].words[8] >> kWordBusy) & 1), "busy clear after MERGE");
-      const uint32_t grow2 = phases[6].words[0];
-      CHECK(((grow2 >> (kWordHalfLsb + kPortSW)) & 1), "far half on tile 0 after step 2");
+      const uint32_t grow2 = phases[6].words[8];
+      CHECK(growth(grow2) == 2 && full(grow2) == ((1u << kPortNW) | (1u << kPortSW)),
+            "boundary edges full in the second GROW, neighbour edges wait: %s",
+            word_to_string(grow2).c_str());
+      CHECK(!full(phases[6].words[0]), "tile 0 unchanged by GROW");
+      const uint32_t merged8 = phases[7].words[8];
+      CHECK(full(merged8) == 0xf, "every spatial edge of tile 8 full after MERGE: %s",
+            word_to_string(merged8).c_str());
+      CHECK(full(phases[7].words[0]) == (1u << kPortSW), "tile 0 sets its end in MERGE");
       const uint32_t merged = phases[7].words[16];
       CHECK((merged & kWordRootMask) == 0, "tile 16 joins the boundary cluster");
       const uint32_t odd = phases[2].words[8];
@@ -340,22 +360,6 @@ RoundInput zero_round(int distance, bool erasure, bool final) {
   if (erasure) round.erasure.assign(distance * distance, 0);
   round.final = final;
   return round;
-}
-
-// Raw stabilizer values of physical errors, packet order
-std::vector<uint8_t> raw_syndrome(const Geometry& geometry, Basis basis,
-                                  const std::vector<uint8_t>& errors) {
-  const int d = geometry.distance();
-  DataBits image;
-  for (int r = 0; r < d; ++r) {
-    for (int c = 0; c < d; ++c) {
-      if (errors[r * d + c]) image.set(geometry.array_position(basis, r, c));
-    }
-  }
-  const TileBits s = syndrome_of(geometry, image);
-  std::vector<uint8_t> out(geometry.code_tiles());
-  for (int i = 0; i < geometry.code_tiles(); ++i) out[i] = s[geometry.tile_of_index(i)];
-  return out;
 }
 
 void test_streams() {
@@ -955,6 +959,531 @@ void test_epochs() {
   std::printf("epochs: in-place and format sets, both interface examples, refusals\n");
 }
 
+// Physical class of qubit (r, c) from the stabilizers that hold it
+int physical_class(int d, Basis basis, int r, int c) {
+  auto stabilizer = [&](int i, int j) {
+    if (i < 0 || i > d || j < 0 || j > d) return false;
+    if (basis == Basis::X) return (i + j) % 2 == 0 && j >= 1 && j <= d - 1;
+    return (i + j) % 2 == 1 && i >= 1 && i <= d - 1;
+  };
+  if (stabilizer(r, c) && stabilizer(r + 1, c + 1)) return kClassNWSE;
+  if (stabilizer(r, c + 1) && stabilizer(r + 1, c)) return kClassNESW;
+  return kClassBoundary;
+}
+
+int slot_of(Role role, int port) {
+  if (port >= kLinks) return kClassTime;
+  if (role == kRoleBoundary) return kClassBoundary;
+  return (port == kPortNW || port == kPortSE) ? 0 : 1;
+}
+
+std::vector<PeelEdge> decode_edges(const WindowSpec& spec, int* steps) {
+  WindowDecoder decoder(spec);
+  try {
+    decoder.run();
+  } catch (const ModelError& e) {
+    CHECK(false, "decode: %s", e.what());
+  }
+  *steps = decoder.result().growth_steps;
+  return decoder.edges();
+}
+
+uint32_t full_of(uint32_t word) { return (word >> kWordFullLsb) & kWordFullMask; }
+uint32_t growth_of(uint32_t word) { return (word >> kWordGrowthLsb) & kWordGrowthMask; }
+
+void test_weight_classes() {
+  // Every port's weight follows the physical orientation of its qubit, in
+  // the decoder and in the tile slots that the array hands out
+  const ClassWeights distinct = {1, 3, 5, 7};
+  int ports = 0;
+  int swapped = 0;
+  for (int d = kDistanceMin; d <= kDistanceMax; d += 2) {
+    const Geometry geometry(d);
+    for (Basis basis : {Basis::X, Basis::Z}) {
+      WindowSpec spec = single_layer(d, {});
+      spec.basis = basis;
+      spec.weights = distinct;
+      const WindowDecoder decoder(spec);
+      const ClassWeights slots = tile_slot_weights(basis, distinct);
+      for (int r = 0; r < d; ++r) {
+        for (int c = 0; c < d; ++c) {
+          const int expected = physical_class(d, basis, r, c);
+          CHECK(geometry.qubit_class(basis, r, c) == expected, "d=%d basis %d qubit (%d,%d)", d,
+                static_cast<int>(basis), r, c);
+          const int position = geometry.array_position(basis, r, c);
+          for (int t : geometry.tiles_of_position(position)) {
+            for (int port = 0; port < kLinks; ++port) {
+              if (geometry.data_position(t, port) != position) continue;
+              const Role role = geometry.role(t, port);
+              CHECK(role != kRoleOff, "qubit on an off port");
+              CHECK(decoder.weight(0, t, port) == distinct[expected] &&
+                        slots[slot_of(role, port)] == distinct[expected],
+                    "d=%d basis %d tile %d port %d: weight %d, slot %d, physical class %d", d,
+                    static_cast<int>(basis), t, port, decoder.weight(0, t, port),
+                    slots[slot_of(role, port)], expected);
+              ++ports;
+              if (role == kRoleNeighbour && slot_of(role, port) != expected) ++swapped;
+            }
+          }
+        }
+      }
+    }
+  }
+  CHECK(slot_of(kRoleNeighbour, kPortUp) == kClassTime, "time slot");
+  CHECK(tile_slot_weights(Basis::Z, distinct) == (ClassWeights{3, 1, 5, 7}) &&
+            tile_slot_weights(Basis::X, distinct) == distinct,
+        "Z swaps slots 0 and 1");
+  CHECK(swapped > 0 && swapped * 2 < ports, "%d of %d ports swapped", swapped, ports);
+
+  // A pair across an edge needs ceil(w / 2) steps, in either basis and class
+  int pairs = 0;
+  for (Basis basis : {Basis::X, Basis::Z}) {
+    const Geometry geometry(5);
+    for (int cls : {kClassNWSE, kClassNESW}) {
+      int tile = -1;
+      int port = -1;
+      for (int t = 0; t < kTiles && tile < 0; ++t) {
+        for (int p = 0; p < kLinks; ++p) {
+          if (geometry.role(t, p) == kRoleNeighbour && geometry.edge_class(basis, t, p) == cls) {
+            tile = t;
+            port = p;
+            break;
+          }
+        }
+      }
+      const int other = geometry.neighbour(tile, port);
+      for (int w = kWeightMin; w <= kWeightMax; ++w) {
+        WindowSpec spec = single_layer(5, {tile, other});
+        spec.basis = basis;
+        spec.weights = {7, 7, 7, 7};
+        spec.weights[cls] = w;
+        WindowDecoder decoder(spec);
+        decoder.run();
+        const int steps = (w + 1) / 2;
+        CHECK(decoder.result().growth_steps == steps, "basis %d class %d w=%d: %d steps",
+              static_cast<int>(basis), cls, w, decoder.result().growth_steps);
+        const int child = std::max(tile, other);
+        const int child_port = child == tile ? port : 3 - port;
+        CHECK(decoder.edges() == (std::vector<PeelEdge>{{0, child, child_port}}),
+              "basis %d class %d w=%d: the pair's edge", static_cast<int>(basis), cls, w);
+        for (const PhaseState& state : decoder.phases()) {
+          const uint32_t word = state.words[tile];
+          const bool full = (full_of(word) >> port) & 1;
+          const bool rule_met = 2 * state.step >= w;
+          if (state.phase == Phase::Grow) {
+            CHECK(growth_of(word) == static_cast<uint32_t>(state.step), "g after GROW %d",
+                  state.step);
+            CHECK(full == (2 * (state.step - 1) >= w), "GROW %d leaves the neighbour bit", state.step);
+          }
+          if (state.phase == Phase::Merge) {
+            CHECK(full == rule_met && ((full_of(state.words[other]) >> (3 - port)) & 1) == full,
+                  "basis %d w=%d MERGE of step %d: full %d", static_cast<int>(basis), w,
+                  state.step, full);
+          }
+        }
+        ++pairs;
+      }
+    }
+  }
+
+  // The same array image in X and Z: the diagonal weights follow the physics
+  {
+    const Geometry geometry(5);
+    int tile = -1;
+    for (int t = 0; t < kTiles && tile < 0; ++t) {
+      if (geometry.role(t, kPortSE) == kRoleNeighbour) tile = t;
+    }
+    const int other = geometry.neighbour(tile, kPortSE);
+    int steps[2];
+    for (Basis basis : {Basis::X, Basis::Z}) {
+      WindowSpec spec = single_layer(5, {tile, other});
+      spec.basis = basis;
+      spec.weights = {1, 7, 7, 7};
+      decode_edges(spec, &steps[static_cast<int>(basis)]);
+    }
+    CHECK(steps[0] == 1 && steps[1] == 4, "array SE edge: X %d steps (NWSE 1), Z %d (NESW 7)",
+          steps[0], steps[1]);
+  }
+  std::printf("weight classes: %d ports against their physical class, %d pair decodes\n", ports,
+              pairs);
+}
+
+void test_weight_boundaries() {
+  // A lone defect by the left boundary reaches it in exactly w GROW phases,
+  // and the GROW itself sets both boundary bits
+  for (int w = kWeightMin; w <= kWeightMax; ++w) {
+    WindowSpec spec = single_layer(3, {8});
+    spec.weights = {7, 7, 7, w};
+    WindowDecoder decoder(spec);
+    decoder.run();
+    CHECK(decoder.result().growth_steps == w, "boundary w=%d: %d steps", w,
+          decoder.result().growth_steps);
+    CHECK(decoder.edges() == (std::vector<PeelEdge>{{0, 8, kPortNW}}),
+          "boundary w=%d: the NW boundary edge", w);
+    for (const PhaseState& state : decoder.phases()) {
+      if (state.phase != Phase::Grow) continue;
+      const uint32_t boundary = (1u << kPortNW) | (1u << kPortSW);
+      const uint32_t full = full_of(state.words[8]);
+      CHECK((full & boundary) == (state.step >= w ? boundary : 0u),
+            "boundary w=%d GROW %d: %s", w, state.step, word_to_string(state.words[8]).c_str());
+      CHECK(((state.words[8] >> kWordBusy) & 1), "odd vertex busy after GROW");
+    }
+  }
+
+  // Open time boundary and the time edge below it take the time weight
+  for (int w = kWeightMin; w <= 6; ++w) {
+    WindowSpec spec;
+    spec.distance = 5;
+    spec.layers = 2;
+    spec.commit_layers = 1;
+    spec.final = false;
+    spec.defects.assign(2, TileBits());
+    spec.defects[1].set(17);
+    spec.weights = {7, 7, w, 7};
+    WindowDecoder decoder(spec);
+    decoder.run();
+    CHECK(decoder.result().growth_steps == w, "open time boundary w=%d: %d steps", w,
+          decoder.result().growth_steps);
+    for (const PhaseState& state : decoder.phases()) {
+      const uint32_t upper = state.words[1 * kTiles + 17];
+      const uint32_t lower = state.words[17];
+      const bool up = (full_of(upper) >> kPortUp) & 1;
+      const bool down = (full_of(lower) >> kPortUp) & 1;
+      if (state.phase == Phase::Grow) {
+        CHECK(up == (state.step >= w), "open boundary w=%d GROW %d", w, state.step);
+        CHECK(down == (state.step - 1 >= w), "time edge waits for MERGE, w=%d", w);
+      }
+      if (state.phase == Phase::Merge) {
+        CHECK(down == (state.step >= w), "time edge w=%d MERGE %d", w, state.step);
+      }
+    }
+    CHECK(decoder.fully_grown(1, 17, kPortDown) && (decoder.word(1, 17) & kWordRootMask) == 0,
+          "w=%d: the cluster takes the layer below and the boundary root", w);
+  }
+
+  // A measurement error: the time edge with its own weight
+  for (int w = kWeightMin; w <= kWeightMax; ++w) {
+    WindowSpec spec;
+    spec.distance = 5;
+    spec.layers = 2;
+    spec.commit_layers = 2;
+    spec.final = true;
+    spec.defects.assign(2, TileBits());
+    spec.defects[0].set(17);
+    spec.defects[1].set(17);
+    spec.weights = {7, 7, w, 7};
+    int steps = 0;
+    const std::vector<PeelEdge> edges = decode_edges(spec, &steps);
+    CHECK(steps == (w + 1) / 2 && edges == (std::vector<PeelEdge>{{1, 17, kPortDown}}),
+          "time pair w=%d: %d steps, %zu edges", w, steps, edges.size());
+  }
+
+  // Saturation: a lone defect in the middle of d = 17 with every weight 7
+  {
+    WindowSpec spec = single_layer(17, {8 * 8 + 4});
+    spec.weights = {7, 7, 7, 7};
+    WindowDecoder decoder(spec);
+    decoder.run();
+    CHECK(decoder.result().growth_steps > 8, "%d steps", decoder.result().growth_steps);
+    int saturated_grows = 0;
+    for (const PhaseState& state : decoder.phases()) {
+      if (state.phase != Phase::Grow) continue;
+      const uint32_t word = state.words[8 * 8 + 4];
+      CHECK(growth_of(word) == static_cast<uint32_t>(std::min(state.step, 7)),
+            "GROW %d: g %u", state.step, growth_of(word));
+      if (state.step > 7 && ((word >> kWordBusy) & 1)) ++saturated_grows;
+    }
+    CHECK(saturated_grows > 0 && decoder.growth(0, 8 * 8 + 4) == 7,
+          "the saturated vertex keeps growing as busy at 7");
+  }
+  std::printf("weight boundaries: spatial and open time boundary, time edge, saturation\n");
+}
+
+void test_weights_from_ppm() {
+  const std::array<long, kClasses> phenomenological = {2000, 2000, 20000, 2000};
+  CHECK(weights_from_ppm(phenomenological) == (ClassWeights{7, 7, 4, 7}), "0.2%% and 2%%");
+  CHECK(weights_word_from_ppm({phenomenological, phenomenological}) == 0x74777477u,
+        "WEIGHTS %08x for 0.2%% and 2%%",
+        weights_word_from_ppm({phenomenological, phenomenological}));
+  CHECK(weights_from_ppm({5000, 5000, 5000, 5000}) == (ClassWeights{7, 7, 7, 7}), "equal rates");
+  CHECK(weights_from_ppm({100000, 1000, 1000, 1000}) == (ClassWeights{2, 7, 7, 7}),
+        "10%% against 0.1%%");
+  CHECK(weights_from_ppm({1, 499999, 1, 1}) == (ClassWeights{7, 1, 7, 7}), "clamped to 1");
+  for (long bad : {0L, -3L, 500000L, 1000000L}) {
+    CHECK(refuses([&] { weights_from_ppm({bad, 1000, 1000, 1000}); }), "%ld ppm taken", bad);
+  }
+}
+
+void test_weight_staging() {
+  const WeightTable unit = {kUnitWeights, kUnitWeights};
+  const WeightTable derived = weights_of_word(0x74777477u);
+
+  // WEIGHTS only stages, and the next CONFIG write takes the set whole
+  {
+    Model model(set_of(5, 10, Basis::Both, 1));
+    CHECK(model.weights_register() == kWeightsReset && model.config().weights == unit,
+          "reset weights");
+    model.push_round(0, zero_round(5, false, false));
+    model.write_weights(0x74777477u);
+    CHECK(model.weights_register() == 0x74777477u && !model.pending() &&
+              model.written().weights == unit,
+          "a WEIGHTS write alone stages");
+    model.push_round(0, zero_round(5, false, false));
+    CHECK(model.newest()->number == 0, "a packet after WEIGHTS alone opens nothing");
+    CHECK(model.needs_epoch(set_of(5, 10, Basis::Both, 1)), "the staged weights need an entry");
+    CHECK(model.write_config(set_of(5, 10, Basis::Both, 1)) == WriteResult::Accepted &&
+              model.pending() && !model.format_pending() && model.written().weights == derived &&
+              model.config().weights == unit,
+          "a weights change is pending in place");
+    const EpochRef opened = model.begin_packet();
+    CHECK(opened->number == 1 && opened->config.weights == derived && !model.pending(),
+          "the next packet opens the weights");
+    model.push_round(0, zero_round(5, false, false), opened);
+
+    // A set equal to the newest, weights included, opens nothing
+    CHECK(model.write_config(set_of(5, 10, Basis::Both, 1)) == WriteResult::Accepted &&
+              !model.pending(),
+          "an equal set opens nothing");
+    model.push_round(0, zero_round(5, false, false));
+    CHECK(model.newest()->number == 1, "still epoch 1");
+
+    // A later set replaces the pending one
+    model.write_weights(0x33333333u);
+    model.write_config(set_of(5, 10, Basis::Both, 1));
+    model.write_weights(0x55555555u);
+    model.write_config(set_of(5, 10, Basis::Both, 1));
+    model.push_round(0, zero_round(5, false, false));
+    CHECK(model.newest()->number == 2 && model.config().weights == weights_of_word(0x55555555u),
+          "the second weights replace the first");
+
+    // A packet between a CONFIG write and a WEIGHTS write sees the whole set
+    // of the CONFIG write
+    model.write_config(set_of(5, 10, Basis::X, 1));
+    model.write_weights(0x66666666u);
+    model.push_round(0, zero_round(5, false, false));
+    CHECK(model.newest()->number == 3 && model.config().basis == Basis::X &&
+              model.config().weights == weights_of_word(0x55555555u),
+          "the packet opens basis X with the weights staged before its CONFIG write");
+    CHECK(model.epochs_in_use() == 4 &&
+              model.write_config(set_of(5, 10, Basis::X, 1)) == WriteResult::EpochFull,
+          "with four epochs in use the later weights find no entry");
+    model.push_round(0, zero_round(5, false, true));
+    Record record;
+    while (model.pop_record(0, record)) model.record_sent(record);
+    CHECK(model.write_config(set_of(5, 10, Basis::X, 1)) == WriteResult::Accepted &&
+              model.written().weights == weights_of_word(0x66666666u) && model.pending(),
+          "once the run has left, the next CONFIG write takes the later weights");
+  }
+
+  // Fields of 0 or 8 and above refuse the CONFIG write, which changes nothing
+  {
+    Model model(set_of(5, 10, Basis::Both, 1));
+    model.push_round(0, zero_round(5, false, false));
+    CHECK(model.write_config(set_of(5, 8, Basis::Both, 1)) == WriteResult::Accepted &&
+              model.pending(),
+          "W = 8 pending");
+    for (uint32_t word : {0x22222202u, 0x82222222u, 0x2222f222u, 0x00000000u, 0x22292222u}) {
+      model.write_weights(word);
+      CHECK(model.weights_register() == word, "WEIGHTS reads back %08x", word);
+      CHECK(model.write_config(set_of(5, 6, Basis::X, 1)) == WriteResult::BadConfig,
+            "weights %08x refused", word);
+      CHECK(model.pending() && model.written().window == 8 && model.written().weights == unit &&
+                model.config().window == 10,
+            "the refused write %08x changes nothing", word);
+    }
+    model.write_weights(0x71111117u);
+    CHECK(model.write_config(set_of(5, 6, Basis::X, 1)) == WriteResult::Accepted &&
+              model.written().weights == weights_of_word(0x71111117u),
+          "weights 1 and 7 taken");
+    Config bad = set_of(5, 10, Basis::Both, 1);
+    bad.weights[1][kClassTime] = 8;
+    CHECK(!bad.valid() && refuses([&] { Model refused(bad); }), "a set with weight 8 is invalid");
+  }
+
+  // A format set waits whole, its weights included
+  {
+    Model model(set_of(5, 10, Basis::Both, 1));
+    model.push_round(0, zero_round(5, false, false));
+    model.write_weights(0x44444444u);
+    CHECK(model.write_config(set_of(7, 14, Basis::Both, 1)) == WriteResult::Accepted &&
+              model.format_pending(),
+          "format change pending");
+    model.push_round(0, zero_round(5, false, true));
+    CHECK(model.config().distance == 5 && model.config().weights == unit,
+          "the run finishes with the old weights");
+    model.push_round(0, zero_round(7, false, false));
+    CHECK(model.config().distance == 7 && model.config().weights == weights_of_word(0x44444444u),
+          "the switch brings the weights");
+  }
+
+  // Windows take the weights of their first round's epoch, per basis
+  {
+    Model model(set_of(3, 4, Basis::Both, 1));
+    std::vector<std::pair<Basis, ClassWeights>> decoded;
+    model.on_window = [&](int, Basis basis, const WindowDecoder& decoder) {
+      CHECK(decoder.spec().basis == basis, "decoder basis");
+      decoded.push_back({basis, decoder.spec().weights});
+    };
+    model.push_round(0, zero_round(3, false, false));
+    model.push_round(0, zero_round(3, false, false));
+    const WeightTable chosen = {ClassWeights{1, 2, 3, 4}, ClassWeights{5, 6, 7, 1}};
+    model.write_weights(weights_word(chosen));
+    model.write_config(set_of(3, 4, Basis::Both, 1));
+    for (int r = 2; r <= 7; ++r) model.push_round(0, zero_round(3, false, r == 7));
+    const WindowStats* first = window_at(model, 0, 0, Basis::Z);
+    const WindowStats* second_x = window_at(model, 0, 2, Basis::X);
+    const WindowStats* second_z = window_at(model, 0, 2, Basis::Z);
+    CHECK(first && first->epoch == 0 && first->weights == kUnitWeights && first->layers == 4,
+          "window 0 under epoch 0");
+    CHECK(second_x && second_z && second_x->epoch == 1 && second_x->weights == chosen[0] &&
+              second_z->weights == chosen[1],
+          "window 2 under epoch 1 with the weights of each basis");
+    CHECK(decoded.size() == model.window_stats().size() && decoded[2].second == chosen[0] &&
+              decoded[3].first == Basis::Z && decoded[3].second == chosen[1],
+          "the decoders get the epoch's weights");
+  }
+
+  // A weights-only change needs an epoch entry like any in-place set
+  {
+    Model model;
+    model.push_round(0, zero_round(17, false, false));
+    model.set_stagger(0, 0);
+    for (int n = 0; n < 3; ++n) {
+      model.write_weights(0x22222222u + 0x11111111u * static_cast<uint32_t>(n + 1));
+      CHECK(model.write_config(model.written()) == WriteResult::Accepted, "weights %d", n + 1);
+      model.push_round(0, zero_round(17, false, false));
+    }
+    CHECK(model.epochs_in_use() == 4 && model.newest()->number == 3, "four epochs in use");
+    const Config before = model.written();
+    model.write_weights(0x66666666u);
+    CHECK(model.write_config(before) == WriteResult::EpochFull, "a fourth weights change refused");
+    CHECK(model.written().same_set(before) && !model.pending(), "the refused write changes nothing");
+    model.write_weights(weights_word(before.weights));
+    CHECK(model.write_config(before) == WriteResult::Accepted && !model.pending(),
+          "the newest weights again need no entry");
+  }
+  std::printf("weight staging: WEIGHTS stages, refusals, format switch, epochs per window\n");
+}
+
+void test_noise_classes() {
+  // One class at probability 1 flips exactly the qubits of that class
+  int qubits = 0;
+  for (int d : {3, 5, 9, 17}) {
+    const Geometry geometry(d);
+    for (int b = 0; b < 2; ++b) {
+      const Basis basis = b == 0 ? Basis::X : Basis::Z;
+      for (int cls = 0; cls < kClasses; ++cls) {
+        NoiseRates rates;
+        rates.p[b][cls] = 1.0;
+        NoisyStream source(d, rates, 5);
+        const RoundInput round = source.round(false);
+        const std::vector<uint8_t>& seen = b == 0 ? source.z_errors() : source.x_errors();
+        const std::vector<uint8_t>& other = b == 0 ? source.x_errors() : source.z_errors();
+        for (int r = 0; r < d; ++r) {
+          for (int c = 0; c < d; ++c) {
+            const bool expected = physical_class(d, basis, r, c) == cls;
+            CHECK((seen[r * d + c] != 0) == expected && !other[r * d + c],
+                  "d=%d basis %d class %d qubit (%d,%d)", d, b, cls, r, c);
+            ++qubits;
+          }
+        }
+        const std::vector<uint8_t> clean = raw_syndrome(geometry, basis, seen);
+        const std::vector<uint8_t>& measured = b == 0 ? round.x : round.z;
+        for (size_t k = 0; k < clean.size(); ++k) {
+          CHECK((measured[k] != clean[k]) == (cls == kClassTime), "measurement %zu class %d", k,
+                cls);
+        }
+      }
+    }
+  }
+
+  // Uniform rates draw exactly the release stream
+  for (int d : {5, 9}) {
+    const Geometry geometry(d);
+    const double p = 0.05;
+    NoisyStream source(d, p, 77);
+    std::mt19937_64 rng(77);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    std::vector<uint8_t> errors[2] = {std::vector<uint8_t>(d * d, 0),
+                                      std::vector<uint8_t>(d * d, 0)};
+    for (int r = 0; r < 30; ++r) {
+      const bool final = r % 10 == 9;
+      for (int b = 0; b < 2 && !final; ++b) {
+        for (auto& e : errors[b]) e ^= unit(rng) < p;
+      }
+      std::vector<uint8_t> x = raw_syndrome(geometry, Basis::X, errors[0]);
+      std::vector<uint8_t> z = raw_syndrome(geometry, Basis::Z, errors[1]);
+      if (!final) {
+        for (auto& bit : x) bit ^= unit(rng) < p;
+        for (auto& bit : z) bit ^= unit(rng) < p;
+      }
+      const RoundInput round = source.round(final);
+      CHECK(round.x == x && round.z == z && round.erasure.empty(), "d=%d round %d differs", d, r);
+      if (final) {
+        source.reset();
+        errors[0].assign(d * d, 0);
+        errors[1].assign(d * d, 0);
+      }
+    }
+  }
+
+  // Erasures in noisy rounds only, each with a random Pauli
+  {
+    NoiseRates rates;
+    rates.erasure = true;
+    rates.erase = 1.0;
+    NoisyStream source(5, rates, 3);
+    const RoundInput noisy = source.round(false);
+    int x_flips = 0;
+    for (uint8_t e : source.x_errors()) x_flips += e;
+    CHECK(noisy.erasure == std::vector<uint8_t>(25, 1) && x_flips > 3 && x_flips < 22,
+          "every qubit erased, %d X errors", x_flips);
+    const RoundInput last = source.round(true);
+    CHECK(last.erasure == std::vector<uint8_t>(25, 0), "the final round erases nothing");
+  }
+  std::printf("noise classes: %d qubit classes, release draws, erasures\n", qubits);
+}
+
+void test_random_weighted_windows() {
+  std::mt19937_64 rng(0x77656967);
+  int windows = 0;
+  int steps = 0;
+  for (int distance = kDistanceMin; distance <= kDistanceMax; distance += 2) {
+    for (int mode = 0; mode < 4; ++mode) {
+      for (int i = 0; i < 12; ++i) {
+        WindowSpec spec = random_window(rng, distance, distance <= 9 ? 2 * distance : 12,
+                                        mode & 1, mode & 2);
+        spec.basis = (i % 2) ? Basis::Z : Basis::X;
+        for (int& w : spec.weights) w = 1 + static_cast<int>(rng() % 7);
+        WindowDecoder decoder(spec);
+        try {
+          decoder.run();
+        } catch (const ModelError& e) {
+          CHECK(false, "weighted window d=%d mode=%d i=%d: %s", distance, mode, i, e.what());
+          continue;
+        }
+        const auto& phases = decoder.phases();
+        for (size_t k = 1; k < phases.size(); ++k) {
+          if (phases[k].phase != Phase::Grow) continue;
+          bool same = true;
+          for (size_t v = 0; v < phases[k].words.size(); ++v) {
+            const uint32_t odd = (phases[k - 1].words[v] >> kWordParity) & 1;
+            same &= ((phases[k].words[v] >> kWordBusy) & 1) == odd;
+            const uint32_t before = growth_of(phases[k - 1].words[v]);
+            same &= growth_of(phases[k].words[v]) == (odd ? std::min(before + 1, 7u) : before);
+          }
+          CHECK(same, "d=%d mode=%d i=%d GROW %d: busy or g off the odd flags", distance, mode,
+                i, phases[k].step);
+        }
+        steps += decoder.result().growth_steps;
+        ++windows;
+      }
+    }
+  }
+  std::printf("weighted random windows: %d decoded with invariants, %d growth steps\n", windows,
+              steps);
+}
+
 void test_definitions_file() {
   // The model's mirrors of the shared header
   const DefinitionsFile header;
@@ -980,12 +1509,20 @@ void test_definitions_file() {
       {"KUF_ROLE_NEIGHBOUR", kRoleNeighbour},
       {"KUF_ROLE_BOUNDARY", kRoleBoundary},
       {"KUF_W_ROOT_LSB", kWordRootLsb},
-      {"KUF_W_HALF_LSB", kWordHalfLsb},
+      {"KUF_W_GROWTH_LSB", kWordGrowthLsb},
+      {"KUF_W_FULL_LSB", kWordFullLsb},
       {"KUF_W_DEFECT", kWordDefect},
       {"KUF_W_PARITY", kWordParity},
-      {"KUF_W_ERASURE", kWordErasure},
       {"KUF_W_BUSY", kWordBusy},
-      {"KUF_W_BHALF", kWordBhalf},
+      {"KUF_WORD_W", kWordBusy + 1},
+      {"KUF_FULL_W", kFullBits},
+      {"KUF_GROWTH_MAX", kGrowthMax},
+      {"KUF_CLASS_NWSE", kClassNWSE},
+      {"KUF_CLASS_NESW", kClassNESW},
+      {"KUF_CLASS_TIME", kClassTime},
+      {"KUF_CLASS_BOUNDARY", kClassBoundary},
+      {"KUF_CLASSES", kClasses},
+      {"KUF_WEIGHT_UNIT", kWeightUnit},
   };
   for (const auto& mirror : mirrors) {
     CHECK(header.integer(mirror.first) == mirror.second, "%s is %d in the header, %d in the model",
@@ -993,6 +1530,30 @@ void test_definitions_file() {
   }
   const int root_bits = header.integer("KUF_W_ROOT_MSB") - header.integer("KUF_W_ROOT_LSB") + 1;
   CHECK(kWordRootMask == (1u << root_bits) - 1, "root field of %d bits", root_bits);
+  const int growth_bits =
+      header.integer("KUF_W_GROWTH_MSB") - header.integer("KUF_W_GROWTH_LSB") + 1;
+  CHECK(growth_bits == header.integer("KUF_GROWTH_W") && kWordGrowthMask == (1u << growth_bits) - 1,
+        "growth field of %d bits", growth_bits);
+  const int full_bits = header.integer("KUF_W_FULL_MSB") - header.integer("KUF_W_FULL_LSB") + 1;
+  CHECK(full_bits == kFullBits && kWordFullMask == (1u << full_bits) - 1, "full field of %d bits",
+        full_bits);
+  CHECK(header.value("KUF_WEIGHTS_RESET") == kWeightsReset, "WEIGHTS reset value");
+  CHECK(header.integer("KUF_ALL_WEIGHTS_W") == 2 * kClasses * header.integer("KUF_WEIGHT_W") &&
+            header.integer("KUF_WEIGHT_W") == 3 && header.integer("KUF_WEIGHTS_FIELD_W") == 4,
+        "weight widths");
+  CHECK(header.value("KUF_REG_WEIGHTS") == KUF_REG_WEIGHTS, "WEIGHTS address");
+
+  // The software header's WEIGHTS fields against the model's word
+  WeightTable table = {ClassWeights{1, 2, 3, 4}, ClassWeights{5, 6, 7, 1}};
+  uint32_t expected = 0;
+  for (unsigned basis = 0; basis < 2; ++basis) {
+    for (unsigned c = 0; c < 4; ++c) expected |= KUF_WEIGHTS_SET(table[basis][c], basis, c);
+  }
+  CHECK(weights_word(table) == expected && weights_of_word(expected) == table,
+        "weights word %08x, software header %08x", weights_word(table), expected);
+  CHECK(KUF_WEIGHTS_RESET == kWeightsReset && weights_of_word(kWeightsReset)[1] == kUnitWeights &&
+            KUF_WEIGHTS_FIELD(0x74777477u, 1u, KUF_CLASS_TIME) == 4u,
+        "software header reset and fields");
   CHECK(header.value("KUF_ID_VALUE") == 0x4b554631, "KUF_ID_VALUE read as %llx",
         static_cast<unsigned long long>(header.value("KUF_ID_VALUE")));
 
@@ -1045,17 +1606,28 @@ void test_definitions_file() {
 
 int main() {
   const auto start = std::chrono::steady_clock::now();
-  test_geometry();
-  test_hand_cases();
-  test_random_windows();
-  test_streams();
-  test_build_sizes();
-  test_epochs();
-  try {
-    test_definitions_file();
-  } catch (const ModelError& error) {
-    ++failures;
-    std::printf("FAIL definitions file: %s\n", error.what());
+  const std::pair<const char*, void (*)()> tests[] = {
+      {"geometry", test_geometry},
+      {"hand cases", test_hand_cases},
+      {"random windows", test_random_windows},
+      {"streams", test_streams},
+      {"build sizes", test_build_sizes},
+      {"epochs", test_epochs},
+      {"weight classes", test_weight_classes},
+      {"weight boundaries", test_weight_boundaries},
+      {"weights from ppm", test_weights_from_ppm},
+      {"weight staging", test_weight_staging},
+      {"noise classes", test_noise_classes},
+      {"weighted random windows", test_random_weighted_windows},
+      {"definitions file", test_definitions_file},
+  };
+  for (const auto& test : tests) {
+    try {
+      test.second();
+    } catch (const ModelError& error) {
+      ++failures;
+      std::printf("FAIL %s: %s\n", test.first, error.what());
+    }
   }
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();

@@ -9,15 +9,18 @@ MODEL_FLAGS := -O2 -std=c++17 -Wall -Wextra -Werror
 
 TEST_TARGETS += test-model
 
-.PHONY: test-model accuracy estimate model-run
+.PHONY: test-model accuracy accuracy-weights estimate model-run
 
-$(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_FLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS)
+# Threads of the weighted accuracy run; its figures do not depend on them
+MODEL_THREADS ?= 2
 
-$(MODEL_BUILD)/kuf_model_run: $(MODEL_DIR)/kuf_model_run.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+$(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/kuf_noise.h sw/kuf_regs.h
 	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_FLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/kuf_model_run.cpp $(MODEL_SRCS)
+	$(MODEL_CXX) $(MODEL_FLAGS) -I$(MODEL_DIR) -Isw -o $@ $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS)
+
+$(MODEL_BUILD)/kuf_model_run: $(MODEL_DIR)/kuf_model_run.cpp $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/kuf_noise.h
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_FLAGS) -pthread -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/kuf_model_run.cpp $(MODEL_SRCS)
 
 model-run: $(MODEL_BUILD)/kuf_model_run
 
@@ -27,6 +30,44 @@ test-model: $(MODEL_BUILD)/test_model
 accuracy: $(MODEL_BUILD)/kuf_model_run
 	$(MODEL_BUILD)/kuf_model_run accuracy
 
+# 0.2% data and 2% measurement errors, every weight 2 against 0x74777477 on
+# the same shots, each distance until 100 unweighted failures
+accuracy-weights: $(MODEL_BUILD)/kuf_model_run
+	status=0; \
+	$(MODEL_BUILD)/kuf_model_run weights --distance 5 --shots 4000000 --stop-at 100 \
+	  --threads $(MODEL_THREADS) || status=1; \
+	$(MODEL_BUILD)/kuf_model_run weights --distance 9 --shots 40000000 --stop-at 100 \
+	  --threads $(MODEL_THREADS) || status=1; \
+	exit $$status
+
 estimate: $(MODEL_BUILD)/kuf_model_run
 	$(MODEL_BUILD)/kuf_model_run estimate --distance 17 --streams 1 --rounds 2000
 	$(MODEL_BUILD)/kuf_model_run estimate --distance 9 --streams 4 --rounds 20000
+
+# Release 1.0 model from git history, built beside the current one with its
+# namespace renamed; nothing of it is kept in the tree
+RELEASE_COMMIT := 22f9b02
+RELEASE_BUILD  := $(MODEL_BUILD)/release
+RELEASE_SRC    := $(RELEASE_BUILD)/src/dv/model
+RELEASE_FLAGS  := $(MODEL_FLAGS) -Dkuf=kuf_release -I$(RELEASE_SRC)
+
+.PHONY: model-compare-release
+
+$(RELEASE_SRC)/kuf_model.h:
+	rm -rf $(RELEASE_BUILD)/src
+	mkdir -p $(RELEASE_BUILD)/src
+	git -C $(ROOT) archive $(RELEASE_COMMIT) dv/model | tar -x -C $(RELEASE_BUILD)/src
+
+$(RELEASE_BUILD)/%.o: $(RELEASE_SRC)/kuf_model.h
+	$(MODEL_CXX) $(RELEASE_FLAGS) -c -o $@ $(RELEASE_SRC)/$*.cpp
+
+$(RELEASE_BUILD)/release_side.o: $(MODEL_DIR)/compare_release.cpp $(RELEASE_SRC)/kuf_model.h
+	$(MODEL_CXX) $(RELEASE_FLAGS) -DKUF_RELEASE_SIDE -c -o $@ $(MODEL_DIR)/compare_release.cpp
+
+$(RELEASE_BUILD)/compare_release: $(MODEL_DIR)/compare_release.cpp $(MODEL_SRCS) $(MODEL_HDRS) \
+    $(MODEL_DIR)/kuf_noise.h $(addprefix $(RELEASE_BUILD)/,release_side.o kuf_window.o kuf_model.o)
+	$(MODEL_CXX) $(MODEL_FLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/compare_release.cpp $(MODEL_SRCS) \
+	  $(addprefix $(RELEASE_BUILD)/,release_side.o kuf_window.o kuf_model.o)
+
+model-compare-release: $(RELEASE_BUILD)/compare_release
+	$(RELEASE_BUILD)/compare_release
