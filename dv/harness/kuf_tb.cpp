@@ -40,6 +40,12 @@ bool config_of_word(uint32_t word, kuf::Config& config) {
 // this close to a drop that decides its outcome cannot be judged
 constexpr uint64_t kDropMargin = 8;
 
+std::string weights_string(const kuf::ClassWeights& weights) {
+  std::string text;
+  for (int c = 0; c < kuf::kClasses; ++c) text += (c ? "," : "") + std::to_string(weights[c]);
+  return text;
+}
+
 std::string bits_string(const std::vector<uint8_t>& bits) {
   std::string text;
   for (uint8_t bit : bits) text.push_back(bit ? '1' : '0');
@@ -282,6 +288,8 @@ void Harness::new_model(const kuf::Config& config) {
   latency_from_ = 0;
   window_phases_.clear();
   service_.clear();
+  ended_settings_.clear();
+  awaiting_settings_.clear();
 }
 
 void Harness::check_watchdog(const char* what) {
@@ -510,11 +518,13 @@ void Harness::tick() {
     on_output_beat(out_data, out_last, out_id, out_user);
   }
   if (lite_.active && lite_.background && lite_.resp_done) lite_.active = false;
+  match_settings();
 }
 
 void Harness::snapshot_registers() {
   lite_.want_config = config_word(model_->written());
   lite_.want_active = config_word(model_->config());
+  lite_.want_weights = model_->weights_register();
   lite_.want_status = (model_->pending() ? KUF_ST_PENDING : 0u) |
                       (sticky_bad_ ? KUF_ST_BAD_CONFIG : 0u) |
                       (sticky_full_ ? KUF_ST_EPOCH_FULL : 0u);
@@ -530,6 +540,9 @@ void Harness::expect_register(uint32_t address, uint32_t seen) const {
   } else if (address == KUF_REG_ACTIVE) {
     name = "ACTIVE";
     want = lite_.want_active;
+  } else if (address == KUF_REG_WEIGHTS) {
+    name = "WEIGHTS";
+    want = lite_.want_weights;
   } else if (address == KUF_REG_STATUS) {
     name = "STATUS (PENDING, BAD_CONFIG, EPOCH_FULL)";
     want = lite_.want_status;
@@ -659,6 +672,15 @@ void Harness::take_effect() {
   if (lite_.clears_counters) return;
   if (lite_.address == KUF_REG_CONFIG) {
     apply_config_write(lite_.data);
+  } else if (lite_.address == KUF_REG_WEIGHTS) {
+    // Staged only, so a packet around it keeps the set it carries
+    model_->write_weights(lite_.data);
+    if (open_packet_ && open_packet_->first_cycle == cycle_) cover["weights_at_first_beat"]++;
+    if (open_packet_ && open_packet_->first_cycle < cycle_) cover["weights_inside_packet"]++;
+    if (trace_) {
+      std::printf("  %llu: WEIGHTS %s staged\n", static_cast<unsigned long long>(cycle_),
+                  hex(lite_.data).c_str());
+    }
   } else if (lite_.address == KUF_REG_STATUS) {
     if (lite_.data & KUF_ST_BAD_CONFIG) sticky_bad_ = false;
     if (lite_.data & KUF_ST_EPOCH_FULL) sticky_full_ = false;
@@ -716,7 +738,8 @@ void Harness::apply_config_write(uint32_t word) {
   cover[names[static_cast<int>(last_config_result_)]]++;
 }
 
-void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done) {
+void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int basis,
+                           uint32_t weights) {
   ++decodes_.samples;
   if (!rst_n) {
     const uint64_t samples = decodes_.samples;
@@ -724,6 +747,8 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done) {
     decodes_ = DecodeTrack();
     decodes_.samples = samples;
     decodes_.stray_done = stray_done;
+    ended_settings_.clear();
+    awaiting_settings_.clear();
     return;
   }
 
@@ -731,12 +756,61 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done) {
   if (peel_done) {
     if (decodes_.open && decodes_.peeling) {
       decodes_.end(cycle_);
+      ended_settings_.push_back(decodes_.settings);
     } else {
       ++decodes_.stray_done;
     }
   }
-  if (load) decodes_.load(cycle_);
+  if (load) {
+    decodes_.load(cycle_);
+    decodes_.settings.cycle = cycle_;
+    decodes_.settings.basis = basis;
+    decodes_.settings.weights = weights;
+  }
   if (peel && decodes_.open) decodes_.peeling = true;
+}
+
+// Decodes end in service order, so the n-th ended decode is the n-th window
+// whose first record leaves
+void Harness::match_settings() {
+  while (!ended_settings_.empty() && !awaiting_settings_.empty()) {
+    const LoadSettings seen = ended_settings_.front();
+    const WindowTiming& timing = service_[awaiting_settings_.front()];
+    ended_settings_.pop_front();
+    awaiting_settings_.pop_front();
+    const kuf::WindowStats& stat = model_->window_stats()[timing.stat];
+    const int basis = stat.basis == kuf::Basis::Z ? 1 : 0;
+    uint32_t weights = 0;
+    for (int c = 0; c < kuf::kClasses; ++c) {
+      weights |= static_cast<uint32_t>(stat.weights[c] & 7) << (3 * c);
+    }
+    if (seen.basis != basis || seen.weights != weights) {
+      kuf::ClassWeights fields{};
+      for (int c = 0; c < kuf::kClasses; ++c) fields[c] = (seen.weights >> (3 * c)) & 7;
+      std::ostringstream text;
+      text << "window settings differ: at the LOAD of cycle " << seen.cycle << " cfg_basis "
+           << seen.basis << " and cfg_weights " << hex(seen.weights) << " (classes "
+           << weights_string(fields) << "), but the model decodes the window of stream "
+           << stat.stream << " first seq " << stat.first_seq << " under epoch " << stat.epoch
+           << " in basis " << (basis ? "Z" : "X") << " with class weights "
+           << weights_string(stat.weights) << " (cfg_weights " << hex(weights) << ")";
+      throw Failure(text.str());
+    }
+    ++settings_checked;
+    cover["settings_checked"]++;
+  }
+}
+
+void Harness::check_settings_matched() {
+  match_settings();
+  if (decodes_.samples == 0) return;
+  if (!awaiting_settings_.empty() || !ended_settings_.empty()) {
+    throw Failure(std::to_string(awaiting_settings_.size()) +
+                  " windows with records have no ended decode, and " +
+                  std::to_string(ended_settings_.size()) +
+                  " ended decodes have no window with records, so their settings cannot be "
+                  "paired");
+  }
 }
 
 bool Harness::irq() const { return top_->irq != 0; }
@@ -945,7 +1019,8 @@ void Harness::compare_record(const OutRecord& rec) {
       windows << "\n  model window: basis " << (stat.basis == kuf::Basis::Z ? "Z" : "X")
               << " first seq " << stat.first_seq << " layers " << stat.layers << " commit "
               << stat.commit_layers << (stat.final ? " final" : "")
-              << (stat.first_of_run ? " first-of-run" : "") << " steps " << stat.growth_steps;
+              << (stat.first_of_run ? " first-of-run" : "") << " steps " << stat.growth_steps
+              << " weights " << weights_string(stat.weights);
     }
     return windows.str();
   };
@@ -1147,15 +1222,19 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   if (boundary_edge) cover["boundary_cluster"]++;
   if (touched_left && touched_right) cover["both_boundaries"]++;
   if (result.growth_steps > 1) cover["multi_step"]++;
+  if (spec.weights != kuf::kUnitWeights) cover["weighted"]++;
+  if (spec.weights[kuf::kClassNWSE] != spec.weights[kuf::kClassNESW]) cover["unequal_diagonals"]++;
 
   // Straddling cluster: one non-zero root on both sides of the commit line
   const Code code(spec.distance);
   const int per_row = (spec.distance - 1) / 2;
   std::set<uint32_t> below;
   bool straddles = false;
+  bool saturated = false;
   for (int l = 0; l < layers; ++l) {
     for (int index = 0; index < code.stabilizers; ++index) {
       const int tile = (index / per_row) * decoder.geometry().slots() + index % per_row;
+      if (decoder.growth(l, tile) == kuf::kGrowthMax) saturated = true;
       const uint32_t root = decoder.word(l, tile) & kuf::kWordRootMask;
       if (root == 0) continue;
       if (l < commit) below.insert(root);
@@ -1163,6 +1242,7 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
     }
   }
   if (straddles && commit < layers) cover["straddle"]++;
+  if (saturated) cover["growth_saturated"]++;
 
   // Every stabilizer of one layer fired
   for (int l = 0; l < layers; ++l) {
@@ -1231,6 +1311,7 @@ void Harness::note_record_timing(const OutRecord& rec, uint32_t seq) {
   timing.phases = found->second < window_phases_.size() ? window_phases_[found->second] : 0;
   service_.push_back(timing);
   open_window_[{rec.stream, rec.basis}] = service_.size() - 1;
+  awaiting_settings_.push_back(service_.size() - 1);
   window_by_first_.erase(found);
 }
 
@@ -1266,6 +1347,9 @@ void Harness::compute_latency() {
 
 // Import of the decode probe, dv/harness/kuf_tb_probe.sv
 extern "C" void kuf_tb_probe_sample(unsigned char rst_n, unsigned char load, unsigned char peel,
-                                    unsigned char peel_done) {
-  if (tb::probe_harness) tb::probe_harness->probe_sample(rst_n, load, peel, peel_done);
+                                    unsigned char peel_done, unsigned char basis, int weights) {
+  if (tb::probe_harness) {
+    tb::probe_harness->probe_sample(rst_n, load, peel, peel_done, basis,
+                                    static_cast<uint32_t>(weights));
+  }
 }

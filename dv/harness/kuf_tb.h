@@ -167,6 +167,13 @@ struct DepthConstants {
 };
 DepthConstants read_depths(const std::string& path, const kuf::BuildSize& build);
 
+// Window basis and class weights on the array's configuration nets at a LOAD
+struct LoadSettings {
+  uint64_t cycle = 0;
+  int basis = 0;         // 0 X, 1 Z
+  uint32_t weights = 0;  // class c at bits 3c+2:3c
+};
+
 // Decodes as the probe in kuf_top sees them, counted since reset or a counter clear
 struct DecodeTrack {
   static constexpr uint32_t kLengthCap = (1u << 20) - 1;
@@ -174,6 +181,7 @@ struct DecodeTrack {
   bool open = false;     // a LOAD was seen and its decode has not ended
   bool peeling = false;  // the open decode has had its PEEL command
   uint64_t start = 0;
+  LoadSettings settings;  // of the LOAD that opened the decode
   uint32_t ends = 0;
   uint64_t stray_done = 0;  // peel_done outside the peel phase of a decode
   uint64_t last_end = 0;
@@ -239,8 +247,13 @@ class Harness {
   bool irq() const;
 
   // Called by the probe at every rising edge with the values before it
-  void probe_sample(bool rst_n, bool load, bool peel, bool peel_done);
+  void probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int basis,
+                    uint32_t weights);
   const DecodeTrack& decodes() const { return decodes_; }
+  // Every window whose records left has been matched with the settings of
+  // its decode; fails when one is still waiting
+  void check_settings_matched();
+  uint64_t settings_checked = 0;
 
   kuf::Model& model() { return *model_; }
   void new_model(const kuf::Config& config);
@@ -289,6 +302,7 @@ class Harness {
   void apply_config_write(uint32_t word);
   void expect_register(uint32_t address, uint32_t seen) const;
   void check_window(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder);
+  void match_settings();
   void note_progress() { last_progress_ = cycle_; }
   void check_watchdog(const char* what);
 
@@ -348,6 +362,7 @@ class Harness {
     uint32_t want_config = 0;
     uint32_t want_active = 0;
     uint32_t want_status = 0;
+    uint32_t want_weights = 0;
   } lite_;
   uint64_t last_b_cycle_ = 0;
 
@@ -362,6 +377,11 @@ class Harness {
   // Records sent, handed to the model three cycles later as the write rule says
   std::deque<std::pair<uint64_t, kuf::Record>> sent_;
   DecodeTrack decodes_;
+
+  // Settings of ended decodes, and windows (service order indices) whose
+  // first record has left, paired in order as both arrive
+  std::deque<LoadSettings> ended_settings_;
+  std::deque<size_t> awaiting_settings_;
 
   // Timing of rounds and records for latency
   std::map<std::pair<int, uint32_t>, uint64_t> in_cycle_;

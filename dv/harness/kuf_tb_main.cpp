@@ -1,5 +1,6 @@
 // Top-level test cases: reads dv/tests/cases files and runs their steps
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -49,6 +50,7 @@ class CaseRunner {
 
   kuf::Config parse_config(const Step& step, const kuf::Config& base) const;
   void step_config(const Step& step);
+  void step_weights(const Step& step);
   kuf::RoundInput make_round(int stream, bool final, bool allfire);
   void send_round(int stream, bool final, bool allfire, bool read_id_first,
                   const kuf::RoundInput* given = nullptr);
@@ -236,6 +238,55 @@ void CaseRunner::step_config(const Step& step) {
                (tb_->read(KUF_REG_STATUS) & KUF_ST_PENDING) == pending_before,
            "a refused CONFIG write changed CONFIG, ACTIVE or STATUS.PENDING");
   }
+}
+
+// A WEIGHTS write: value= gives the word, or x= and z= (ppm= for both bases)
+// give the four class probabilities of a basis in parts per million, turned
+// into weights by the model's formula. expect= states the word the case is
+// built for. at= places the write as for CONFIG. A write at once is read back.
+void CaseRunner::step_weights(const Step& step) {
+  uint32_t word = 0;
+  if (step.args.count("value")) {
+    expect(!step.args.count("ppm") && !step.args.count("x") && !step.args.count("z"),
+           "weights takes value= or class probabilities, not both");
+    word = static_cast<uint32_t>(std::stoul(arg(step, "value", "0"), nullptr, 0));
+  } else {
+    const std::string both = arg(step, "ppm", "");
+    std::array<std::array<long, kuf::kClasses>, 2> ppm{};
+    const char* keys[2] = {"x", "z"};
+    for (int basis = 0; basis < 2; ++basis) {
+      std::istringstream in(arg(step, keys[basis], both));
+      std::string item;
+      int count = 0;
+      while (std::getline(in, item, ',')) {
+        expect(count < kuf::kClasses, "weights needs four class probabilities per basis");
+        ppm[basis][count++] = std::stol(item);
+      }
+      expect(count == kuf::kClasses, "weights needs four class probabilities per basis");
+      for (long p : ppm[basis]) {
+        expect(p >= 1 && p <= 499999, "a class probability must be 1 to 499,999 ppm");
+      }
+    }
+    word = kuf::weights_word_from_ppm(ppm);
+    std::printf("  weights from ppm: 0x%08x\n", word);
+  }
+  if (step.args.count("expect")) {
+    const uint32_t want = static_cast<uint32_t>(std::stoul(arg(step, "expect", "0"), nullptr, 0));
+    char text[96];
+    std::snprintf(text, sizeof text, "WEIGHTS word 0x%08x, the case expects 0x%08x", word, want);
+    expect(word == want, text);
+  }
+  const std::string at = arg(step, "at", "");
+  tb_->wait_input_idle();
+  if (!at.empty()) {
+    if (at != "first_beat" && at != "inside") throw Failure("at= takes first_beat or inside");
+    tb_->write_background(KUF_REG_WEIGHTS, word,
+                          at == "first_beat" ? tb::WriteAlign::FirstBeat
+                                             : tb::WriteAlign::InsidePacket);
+    return;
+  }
+  tb_->write(KUF_REG_WEIGHTS, word);
+  tb_->read(KUF_REG_WEIGHTS);
 }
 
 kuf::RoundInput CaseRunner::make_round(int stream, bool final, bool allfire) {
@@ -927,6 +978,7 @@ void CaseRunner::check_state() {
     expect(worst_win >= 1 && worst_win <= windows, "WORST_WIN out of range");
   }
   tb_->verify_config();
+  tb_->check_settings_matched();
 }
 
 void CaseRunner::execute(const Step& step) {
@@ -943,6 +995,20 @@ void CaseRunner::execute(const Step& step) {
     step_config(step);
   } else if (name == "check_config") {
     tb_->verify_config();
+  } else if (name == "wait_input") {
+    // Every queued beat sent, so that the next step sees the epoch its packets opened
+    tb_->wait_input_idle();
+  } else if (name == "weights") {
+    step_weights(step);
+  } else if (name == "check_weights") {
+    // WEIGHTS against the model, and against the case's own value if it gives one
+    const uint32_t seen = tb_->read(KUF_REG_WEIGHTS);
+    if (step.args.count("value")) {
+      const uint32_t want = static_cast<uint32_t>(std::stoul(arg(step, "value", "0"), nullptr, 0));
+      char text[64];
+      std::snprintf(text, sizeof text, "WEIGHTS reads 0x%08x, the case expects 0x%08x", seen, want);
+      expect(seen == want, text);
+    }
   } else if (name == "input_stall") {
     // Longest input stall since the last such step, against a bound of the case
     const uint64_t below = static_cast<uint64_t>(number(step, "below", 64));
@@ -1055,6 +1121,7 @@ int CaseRunner::run() {
     tb_->wait_input_idle();
     tb_->drain(drain_limit_);
     if (tb_->config_writes_verified() != tb_->config_writes()) tb_->verify_config();
+    tb_->check_settings_matched();
     for (const std::string& text : deferred_) std::printf("  %s\n", text.c_str());
     if (!deferred_.empty()) throw Failure(std::to_string(deferred_.size()) + " deferred failures");
     for (const std::string& name : required_cover_) {
@@ -1077,6 +1144,12 @@ int CaseRunner::run() {
               static_cast<unsigned long long>(tb_->windows_checked), tb_->runs_checked,
               tb_->runs_skipped, static_cast<unsigned long long>(tb_->config_writes()),
               static_cast<unsigned long long>(tb_->cycle()));
+  if (tb_->decodes().samples == 0) {
+    std::printf("  window settings not checked: this build has no decode probe\n");
+  } else {
+    std::printf("  %llu windows checked against the basis and weights at their LOAD\n",
+                static_cast<unsigned long long>(tb_->settings_checked));
+  }
   std::printf("PASS %s\n", path_.c_str());
   return 0;
 }

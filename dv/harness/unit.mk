@@ -7,8 +7,8 @@ HARNESS_D5_BIN := $(HARNESS_BUILD)/obj_d5/Vkuf_top_tb
 HARNESS_D3_BIN := $(HARNESS_BUILD)/obj_d3/Vkuf_top_tb
 HARNESS_CASES := dv/tests/cases
 
-# Model library sources without the model's own mains
-HARNESS_MODEL_SRC := $(filter-out dv/model/test_% dv/model/kuf_model_run.cpp,$(wildcard dv/model/*.cpp))
+# Model library sources, without the mains of the model's own tests and runs
+HARNESS_MODEL_SRC := dv/model/kuf_model.cpp dv/model/kuf_window.cpp
 HARNESS_SRC := dv/harness/kuf_tb.cpp dv/harness/kuf_tb_main.cpp $(HARNESS_MODEL_SRC)
 
 HARNESS_RTL_DEPS := rtl/kuf_top.f rtl/checkers.f rtl/waivers.vlt \
@@ -185,6 +185,14 @@ target-latency-d17: $(HARNESS_FAST_BIN)
 target-latency-d9x4: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4.txt
 
+# The distance-17 run with every weight 4 and every weight 7
+.PHONY: target-latency-d17-w4 target-latency-d17-w7
+target-latency-d17-w4: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17_w4.txt
+
+target-latency-d17-w7: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17_w7.txt
+
 # Each distance gets ACCURACY_MINUTES of wall-clock time
 target-accuracy-rtl: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/accuracy_rtl.txt +minutes=$(ACCURACY_MINUTES)
@@ -233,3 +241,40 @@ SOAK_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/soak_*.txt)
 .PHONY: test-top-soak
 test-top-soak: $(HARNESS_BIN)
 	$(call harness_cases,$(HARNESS_BIN),full,$(SOAK_CASES))
+
+# Integer edge weights: the staging register and whole sets, unequal
+# diagonals in each basis, every weight 1 and 7, boundaries and the commit
+# line, and sets changed in the middle of a run. Cases up to distance 5 run
+# on the distance-5 build, the rest on the full-size build.
+WEIGHTS_TESTS := test-top-weights-diagonal test-top-weights-boundary test-top-weights-staging \
+                 test-top-weights-extremes test-top-weights-epoch
+.PHONY: $(WEIGHTS_TESTS)
+$(eval $(call harness_full_test,test-top-weights-diagonal,weights_diagonal))
+$(eval $(call harness_full_test,test-top-weights-boundary,weights_boundary))
+
+test-top-weights-staging: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_staging,$(HARNESS_D5_SPACING))
+
+test-top-weights-extremes: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_extremes,$(HARNESS_D5_SPACING))
+
+test-top-weights-epoch: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_epoch,$(HARNESS_D5_SPACING))
+
+# Generated cases (dv/tests/gen_weights_random.py), one per distance: 3 and 5
+# on the distance-5 build, 7 to 17 on the full-size build with few rounds
+WEIGHTS_RANDOM_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/weights_random_*.txt))))
+WEIGHTS_RANDOM_SMALL := $(filter weights_random_03 weights_random_05,$(WEIGHTS_RANDOM_CASES))
+WEIGHTS_RANDOM_LARGE := $(filter-out $(WEIGHTS_RANDOM_SMALL),$(WEIGHTS_RANDOM_CASES))
+WEIGHTS_RANDOM_TESTS := test-top-d5-weights-random test-top-weights-random-large
+.PHONY: $(WEIGHTS_RANDOM_TESTS) test-top-weights-random
+
+test-top-d5-weights-random: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(WEIGHTS_RANDOM_SMALL),$(HARNESS_D5_SPACING))
+
+$(eval $(call harness_full_test,test-top-weights-random-large,$(WEIGHTS_RANDOM_LARGE)))
+
+test-top-weights-random: $(WEIGHTS_RANDOM_TESTS)
+
+HARNESS_TESTS += $(WEIGHTS_TESTS) $(WEIGHTS_RANDOM_TESTS)
+TEST_TARGETS += $(WEIGHTS_TESTS) $(WEIGHTS_RANDOM_TESTS)
