@@ -56,7 +56,9 @@ RELEASE_FLAGS  := $(MODEL_FLAGS) -Dkuf=kuf_release -I$(RELEASE_SRC)
 $(RELEASE_SRC)/kuf_model.h:
 	rm -rf $(RELEASE_BUILD)/src
 	mkdir -p $(RELEASE_BUILD)/src
-	git -C $(ROOT) archive $(RELEASE_COMMIT) dv/model | tar -x -C $(RELEASE_BUILD)/src
+	git -C $(ROOT) archive -o $(RELEASE_BUILD)/src/release.tar $(RELEASE_COMMIT) dv/model
+	tar -x -C $(RELEASE_BUILD)/src -f $(RELEASE_BUILD)/src/release.tar
+	test -f $@
 
 $(RELEASE_BUILD)/%.o: $(RELEASE_SRC)/kuf_model.h
 	$(MODEL_CXX) $(RELEASE_FLAGS) -c -o $@ $(RELEASE_SRC)/$*.cpp
