@@ -24,11 +24,11 @@ opt_clean
 nodefault
 gold-nomatch r1_valid_reg,r1_source_reg,r1_kind_reg
 gold-match clk,rst_n,scan_en,id_base,row_code,row_north,row_south,column_code,column_west,column_east
-gold-match cfg_layers,cfg_commit_layers,cfg_final,cfg_time_edges,cmd_valid,cmd_code
+gold-match cfg_layers,cfg_commit_layers,cfg_final,cfg_time_edges,cfg_weights,cmd_valid,cmd_code
 gold-match load_valid,load_layer,load_defect,load_erasure
 gold-match acc_valid,acc_op,acc_layer,acc_row_north,acc_row_own,acc_row_south,acc_slot_west,acc_slot_own,acc_slot_east
 gold-match min_mode,lo_req,lo_data,lo_ack,li_req,li_data,li_ack
-gold-match resp_valid,resp_word,resp_far_half,resp_far_visited,resp_role_edge,resp_role_boundary
+gold-match resp_valid,resp_word,resp_down_full,resp_far_visited,resp_role_edge,resp_role_boundary
 gold-match min_valid,min_layer,tok_valid,tok_root,tok_ready,cpl_active,cpl_odd
 gold-match *_reg
 gold-match write_word,layer_write
