@@ -8,7 +8,7 @@ bits and the pipeline inside one tile, cycle by cycle. ``make model-weights``
 builds the first with rumur, compiles it with ``cc -O2 -mcx16`` and runs it
 with two threads, ``make model-murphi`` does the same for the other two, and
 ``make model`` runs all three. A target fails when a model reports an error,
-prints no result or runs past its limit (15 minutes for the weighted model,
+prints no result or runs past its limit (15 minutes for each weighted run,
 five for the others). No model runs in CI.
 
 Weighted message protocol

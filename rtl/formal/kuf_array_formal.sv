@@ -1,7 +1,8 @@
 // Formal harness of the 3x3x4 tile array
 //
 // The inputs are free apart from the rules the window manager keeps: a fixed
-// configuration, LOAD first with every layer in order, PEEL between a decode
+// configuration whose basis and class weights (1 to 7) may change only with
+// a LOAD command, LOAD first with every layer in order, PEEL between a decode
 // and the next LOAD, commands only after the completion rule has seen the
 // array quiet, and never a load and an access in the same cycle. Each
 // property is one immediate assertion so the prover reads it directly. Its
@@ -31,6 +32,8 @@ module kuf_array_formal #(
     input wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
     input wire                             cfg_final,
     input wire                             cfg_time_edges,
+    input wire                             cfg_basis,
+    input wire [ `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input wire                             cmd_valid,
     input wire [           `KUF_CMD_W-1:0] cmd_code,
     input wire                             load_valid,
@@ -53,7 +56,7 @@ module kuf_array_formal #(
 
   wire                     acc_resp_valid;
   wire [       WORD_W-1:0] acc_resp_word;
-  wire [   `KUF_PORTS-1:0] acc_resp_far_half;
+  wire                     acc_resp_down_full;
   wire [   `KUF_PORTS-1:0] acc_resp_far_visited;
   wire [   `KUF_PORTS-1:0] acc_resp_role_edge;
   wire [   `KUF_PORTS-1:0] acc_resp_role_boundary;
@@ -79,6 +82,8 @@ module kuf_array_formal #(
       .cfg_commit_layers     (cfg_commit_layers),
       .cfg_final             (cfg_final),
       .cfg_time_edges        (cfg_time_edges),
+      .cfg_basis             (cfg_basis),
+      .cfg_weights           (cfg_weights),
       .cmd_valid             (cmd_valid),
       .cmd_code              (cmd_code),
       .load_valid            (load_valid),
@@ -91,7 +96,7 @@ module kuf_array_formal #(
       .acc_tile              (acc_tile),
       .acc_resp_valid        (acc_resp_valid),
       .acc_resp_word         (acc_resp_word),
-      .acc_resp_far_half     (acc_resp_far_half),
+      .acc_resp_down_full    (acc_resp_down_full),
       .acc_resp_far_visited  (acc_resp_far_visited),
       .acc_resp_role_edge    (acc_resp_role_edge),
       .acc_resp_role_boundary(acc_resp_role_boundary),
@@ -152,6 +157,8 @@ module kuf_array_formal #(
       .cfg_commit_layers(cfg_commit_layers),
       .cfg_final        (cfg_final),
       .cfg_time_edges   (cfg_time_edges),
+      .cfg_basis        (cfg_basis),
+      .cfg_weights      (cfg_weights),
       .cmd_valid        (cmd_valid),
       .cmd_code         (cmd_code),
       .load_valid       (load_valid),
@@ -301,8 +308,10 @@ module kuf_array_formal #(
   localparam SCAN_WEIGHT = 1 + LINK_MAX * LINKS + 2;
   localparam VERTEX_WEIGHT = SCAN_WEIGHT + 1;
   localparam FLIGHT_MAX = LINK_MAX * LINKS + 2 + 1 + SCAN_WEIGHT;
-  localparam GROW_TILE_MAX = VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
   localparam ODD_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
+  localparam GROW_SCAN_WEIGHT = 2;
+  localparam GROW_VERTEX_WEIGHT = GROW_SCAN_WEIGHT + 1;
+  localparam GROW_TILE_MAX = GROW_VERTEX_WEIGHT * LAYERS;
   localparam [1:0] PHASE_IDLE = 2'd0;
   localparam [1:0] PHASE_MERGE = 2'd1;
   localparam [1:0] PHASE_ODD = 2'd2;
@@ -439,7 +448,7 @@ module kuf_array_formal #(
         wire push_up = dut.g_row[row].g_slot[slot].u_tile.push_up_reg;
         wire push_down = dut.g_row[row].g_slot[slot].u_tile.push_down_reg;
         wire tok_valid = dut.g_row[row].g_slot[slot].u_tile.tok_valid_reg;
-        wire [1:0] msg_kind = dut.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
+        wire msg_kind = dut.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
         wire [LAYERS-1:0] busy = dut.g_row[row].g_slot[slot].u_tile.busy_reg;
         wire [LAYERS-1:0] parity = dut.g_row[row].g_slot[slot].u_tile.parity_col;
         wire [`KUF_LAYER_W-1:0] layers = dut.g_row[row].g_slot[slot].u_tile.cfg_layers;
@@ -456,8 +465,7 @@ module kuf_array_formal #(
         wire r1_scan = r1_valid && r1_source == SOURCE_SCAN;
         wire r1_message = r1_valid && r1_source == SOURCE_MESSAGE;
         wire outputs_clear = ~|lo_req && ~|lo_ack && !push_up && !push_down && !tok_valid;
-        wire [1:0] phase_kind = (phase == PHASE_MERGE) ? `KUF_KIND_ROOT :
-            (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_GROW;
+        wire phase_kind = (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
 
         assign tile_transport[TILE] = |lo_req || |lo_ack || |li_req || |li_ack || push_up ||
             push_down || tok_valid;
@@ -476,8 +484,10 @@ module kuf_array_formal #(
             if (r1_scan) `KUF_LEMMA(a_scan_alone, outputs_clear);
             if (r1_scan && !cmd_delay[LEVELS+1]) `KUF_LEMMA(a_scan_kind, r1_kind == phase);
             if (phase != PHASE_IDLE && (|lo_req || push_up || push_down))
-              `KUF_LEMMA(a_message_kind, msg_kind == phase_kind);
-            if (phase != PHASE_IDLE && r1_message) `KUF_LEMMA(a_job_kind, r1_kind == phase_kind);
+              `KUF_LEMMA(a_message_kind, phase != PHASE_GROW && msg_kind == phase_kind);
+            if (phase != PHASE_IDLE && r1_message)
+              `KUF_LEMMA(a_job_kind, phase != PHASE_GROW && r1_kind == {1'b0, phase_kind});
+            if (phase == PHASE_GROW) `KUF_LEMMA(a_grow_silent, !tile_transport[TILE]);
             if (phase != PHASE_MERGE) `KUF_LEMMA(a_no_token, !tok_valid);
             if (phase == PHASE_IDLE) `KUF_LEMMA(a_idle_still, !tile_transport[TILE] && !tile_job[TILE]);
           end
@@ -533,7 +543,10 @@ module kuf_array_formal #(
           if (take_scan) flight = flight + SCAN_WEIGHT;
         end
 
-        wire [9:0] grow_measure = flight + VERTEX_WEIGHT * popcount(parity & ~busy & in_window & ~scanned);
+        // GROW sends nothing, so its measure is the scan pipeline and the
+        // vertices left, and it falls in each tile on its own
+        wire [9:0] grow_measure = r1_valid + (take_scan ? GROW_SCAN_WEIGHT : 0) +
+            GROW_VERTEX_WEIGHT * popcount(parity & ~busy & in_window & ~scanned);
         wire [9:0] odd_measure = flight + VERTEX_WEIGHT * (popcount(~parity & in_window) +
             popcount(busy & in_window & ~scanned));
         reg [9:0] grow_past = 10'd0;
@@ -548,10 +561,23 @@ module kuf_array_formal #(
         assign tile_odd_fell[TILE] = odd_measure < odd_past;
 
 `ifdef KUF_FORMAL_CPL_GROW
+        wire grow_counting = rst_n && idle_reg >= REST_START && tile_phase_reg == PHASE_GROW;
+        reg [3:0] grow_stall_reg = 4'd0;
+
         always @(posedge clk) begin
-          if (rst_n && idle_reg >= REST_START && tile_phase_reg == PHASE_GROW) begin
+          if (!grow_counting || grow_measure == 10'd0 || tile_grow_fell[TILE]) begin
+            grow_stall_reg <= 4'd0;
+          end else if (grow_stall_reg != 4'hf) begin
+            grow_stall_reg <= grow_stall_reg + 1'b1;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (grow_counting) begin
             a_grow_bounded : assert (grow_measure <= GROW_TILE_MAX);
             if (idle_reg > REST_START) a_grow_shrinks : assert (grow_measure <= grow_past);
+            a_grow_tile_step : assert (grow_stall_reg < PHASE_STEP);
+            if (grow_measure == 10'd0) a_grow_tile_still : assert (!tile_r1[TILE] && !tile_work[TILE]);
           end
         end
 `endif
@@ -665,7 +691,7 @@ module kuf_array_formal #(
   end
 `endif
 
-  wire unused = &{1'b0, acc_resp_valid, acc_resp_word, acc_resp_far_half, acc_resp_far_visited,
+  wire unused = &{1'b0, acc_resp_valid, acc_resp_word, acc_resp_down_full, acc_resp_far_visited,
       acc_resp_role_edge, acc_resp_role_boundary, min_valid, min_layer, min_tile, token_root,
       cpl_odd, min_mode};
 

@@ -40,9 +40,11 @@ module kuf_completion_checker #(
   localparam int SCAN_WEIGHT = 1 + LINK_MAX * LINKS + 2;
   localparam int VERTEX_WEIGHT = SCAN_WEIGHT + 1;
   localparam int FLIGHT_MAX = LINK_MAX * LINKS + 2 + 1 + SCAN_WEIGHT;
-  localparam int GROW_TILE_MAX = VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
   localparam int ODD_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
-  localparam int GROW_BOUND = REST_START + PHASE_STEP * (TILES * GROW_TILE_MAX + 2) + STILL_TAIL;
+  localparam int GROW_SCAN_WEIGHT = 2;
+  localparam int GROW_VERTEX_WEIGHT = GROW_SCAN_WEIGHT + 1;
+  localparam int GROW_TILE_MAX = GROW_VERTEX_WEIGHT * LAYERS;
+  localparam int GROW_BOUND = REST_START + PHASE_STEP * (GROW_TILE_MAX + 1) + STILL_TAIL;
   localparam int ODD_BOUND = REST_START + PHASE_STEP * (TILES * ODD_TILE_MAX + 2) + STILL_TAIL;
   localparam bit MEASURED = LINK_SLICES <= 1;
   localparam logic [1:0] PHASE_IDLE = 2'd0;
@@ -181,7 +183,7 @@ module kuf_completion_checker #(
         wire push_up = kuf_tile_array.g_row[row].g_slot[slot].u_tile.push_up_reg;
         wire push_down = kuf_tile_array.g_row[row].g_slot[slot].u_tile.push_down_reg;
         wire tok_valid = kuf_tile_array.g_row[row].g_slot[slot].u_tile.tok_valid_reg;
-        wire [1:0] msg_kind = kuf_tile_array.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
+        wire msg_kind = kuf_tile_array.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
         wire [LAYERS-1:0] busy = kuf_tile_array.g_row[row].g_slot[slot].u_tile.busy_reg;
         wire [LAYERS-1:0] parity = kuf_tile_array.g_row[row].g_slot[slot].u_tile.parity_col;
         wire [`KUF_LAYER_W-1:0] layers = kuf_tile_array.g_row[row].g_slot[slot].u_tile.cfg_layers;
@@ -195,8 +197,7 @@ module kuf_completion_checker #(
         wire r1_scan = r1_valid && r1_source == SOURCE_SCAN;
         wire r1_message = r1_valid && r1_source == SOURCE_MESSAGE;
         wire outputs_clear = ~|lo_req && ~|lo_ack && !push_up && !push_down && !tok_valid;
-        wire [1:0] phase_kind = (phase == PHASE_MERGE) ? `KUF_KIND_ROOT :
-            (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_GROW;
+        wire phase_kind = (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
 
         assign tile_transport[TILE] = |lo_req || |lo_ack || |in_req || |in_ack || push_up ||
             push_down || tok_valid;
@@ -221,9 +222,12 @@ module kuf_completion_checker #(
         assert property (@(posedge clk) disable iff (!rst_n) r1_scan && !cmd_delay[LEVELS+1] |-> r1_kind == phase);
         a_message_kind :
         assert property (@(posedge clk) disable iff (!rst_n)
-            phase != PHASE_IDLE && (|lo_req || push_up || push_down) |-> msg_kind == phase_kind);
+            phase != PHASE_IDLE && (|lo_req || push_up || push_down) |-> phase != PHASE_GROW && msg_kind == phase_kind);
         a_job_kind :
-        assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_IDLE && r1_message |-> r1_kind == phase_kind);
+        assert property (@(posedge clk) disable iff (!rst_n)
+            phase != PHASE_IDLE && r1_message |-> phase != PHASE_GROW && r1_kind == {1'b0, phase_kind});
+        a_grow_silent :
+        assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_GROW |-> !tile_transport[TILE]);
         a_no_token :
         assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_MERGE |-> !tok_valid);
         a_idle_still :
@@ -283,7 +287,8 @@ module kuf_completion_checker #(
           if (r1_valid && !(r1_message && r1_port < LINKS)) flight += 1;
           if (r1_scan) flight += LINK_MAX * ones(send[LINKS-1:0]) + send[`KUF_PORT_UP] + send[`KUF_PORT_DOWN];
           if (take_scan) flight += SCAN_WEIGHT;
-          grow_measure = flight + VERTEX_WEIGHT * ones(parity & ~busy & in_window & ~scanned);
+          grow_measure = r1_valid + (take_scan ? GROW_SCAN_WEIGHT : 0) +
+              GROW_VERTEX_WEIGHT * ones(parity & ~busy & in_window & ~scanned);
           odd_measure = flight + VERTEX_WEIGHT * (ones(~parity & in_window) + ones(busy & in_window & ~scanned));
         end
 
@@ -295,13 +300,26 @@ module kuf_completion_checker #(
         assign tile_grow_fell[TILE] = grow_measure < grow_past;
         assign tile_odd_fell[TILE] = odd_measure < odd_past;
 
+        // GROW sends nothing, so its measure holds with any number of slices
+        int unsigned grow_wait;
+        wire tile_grow_counting = tile_phase == PHASE_GROW && rest >= REST_START;
+
+        always_ff @(posedge clk)
+          grow_wait <= (!rst_n || !tile_grow_counting || grow_measure == 0 || tile_grow_fell[TILE]) ? 0 :
+              grow_wait + 1;
+
+        a_grow_bounded :
+        assert property (@(posedge clk) disable iff (!rst_n) tile_grow_counting |-> grow_measure <= GROW_TILE_MAX);
+        a_grow_shrinks :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rest > REST_START && tile_phase == PHASE_GROW |-> grow_measure <= grow_past);
+        a_grow_tile_step :
+        assert property (@(posedge clk) disable iff (!rst_n) tile_grow_counting |-> grow_wait < PHASE_STEP);
+        a_grow_tile_still :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            tile_grow_counting && grow_measure == 0 |-> !tile_r1[TILE] && !tile_work[TILE]);
+
         if (MEASURED) begin : g_measured
-          a_grow_bounded :
-          assert property (@(posedge clk) disable iff (!rst_n)
-              rest >= REST_START && tile_phase == PHASE_GROW |-> grow_measure <= GROW_TILE_MAX);
-          a_grow_shrinks :
-          assert property (@(posedge clk) disable iff (!rst_n)
-              rest > REST_START && tile_phase == PHASE_GROW |-> grow_measure <= grow_past);
           a_odd_bounded :
           assert property (@(posedge clk) disable iff (!rst_n)
               rest >= REST_START && tile_phase == PHASE_ODD |-> odd_measure <= ODD_TILE_MAX);
@@ -344,10 +362,13 @@ module kuf_completion_checker #(
     still_count <= (!rst_n || !(grow_counting || odd_counting) || !array_still) ? 0 : still_count + 1;
   end
 
+  a_grow_step :
+  assert property (@(posedge clk) disable iff (!rst_n) grow_counting |-> grow_stall < PHASE_STEP);
+  a_grow_done :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_GROW && rest >= GROW_BOUND |-> !cpl_active);
+
   generate
     if (MEASURED) begin : g_progress
-      a_grow_step :
-      assert property (@(posedge clk) disable iff (!rst_n) grow_counting |-> grow_stall < PHASE_STEP);
       a_odd_step :
       assert property (@(posedge clk) disable iff (!rst_n) odd_counting |-> odd_stall < PHASE_STEP);
       a_stays_still :
@@ -356,8 +377,6 @@ module kuf_completion_checker #(
       a_root_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
           (grow_counting || odd_counting) && still_count >= STILL_TAIL |-> !cpl_active);
-      a_grow_done :
-      assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_GROW && rest >= GROW_BOUND |-> !cpl_active);
       a_odd_done :
       assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_ODD && rest >= ODD_BOUND |-> !cpl_active);
     end

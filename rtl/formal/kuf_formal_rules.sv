@@ -13,6 +13,8 @@ module kuf_formal_rules #(
     input  wire [ `KUF_LAYER_W-1:0] cfg_commit_layers,
     input  wire                     cfg_final,
     input  wire                     cfg_time_edges,
+    input  wire                     cfg_basis,
+    input  wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire                     cmd_valid,
     input  wire [   `KUF_CMD_W-1:0] cmd_code,
     input  wire                     load_valid,
@@ -51,6 +53,28 @@ module kuf_formal_rules #(
     commit_reg <= cfg_commit_layers;
     final_reg <= cfg_final;
     time_reg <= cfg_time_edges;
+  end
+
+  // Weights 1 to 7, free at reset and at every LOAD command and held in between
+  reg basis_reg;
+  reg [`KUF_CLASS_WEIGHTS_W-1:0] weights_reg;
+  integer weight_class;
+
+  wire load_command = cmd_valid && (cmd_code == `KUF_CMD_LOAD);
+
+  always @(posedge clk) begin
+    basis_reg <= cfg_basis;
+    weights_reg <= cfg_weights;
+  end
+
+  always @* begin
+    for (weight_class = 0; weight_class < `KUF_CLASSES; weight_class = weight_class + 1) begin
+      assume (cfg_weights[weight_class*`KUF_WEIGHT_W+:`KUF_WEIGHT_W] != {`KUF_WEIGHT_W{1'b0}});
+    end
+    if (started && !load_command) begin
+      assume (cfg_basis == basis_reg);
+      assume (cfg_weights == weights_reg);
+    end
   end
 
   always @* begin

@@ -18,6 +18,7 @@ module kuf_tile_formal #(
     input wire [         `KUF_LAYER_W-1:0] cfg_commit_layers,
     input wire                             cfg_final,
     input wire                             cfg_time_edges,
+    input wire [ `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input wire                             cmd_valid,
     input wire [           `KUF_CMD_W-1:0] cmd_code,
     input wire                             load_valid,
@@ -43,7 +44,7 @@ module kuf_tile_formal #(
   wire [LINKS-1:0] li_ack;
   wire resp_valid;
   wire [`KUF_WORD_W-1:0] resp_word;
-  wire [`KUF_PORTS-1:0] resp_far_half;
+  wire resp_down_full;
   wire [`KUF_PORTS-1:0] resp_far_visited;
   wire [`KUF_PORTS-1:0] resp_role_edge;
   wire [`KUF_PORTS-1:0] resp_role_boundary;
@@ -128,6 +129,7 @@ module kuf_tile_formal #(
       .cfg_commit_layers (cfg_commit_layers),
       .cfg_final         (cfg_final),
       .cfg_time_edges    (cfg_time_edges),
+      .cfg_weights       (cfg_weights),
       .cmd_valid         (cmd_valid),
       .cmd_code          (cmd_code),
       .load_valid        (load_valid),
@@ -152,7 +154,7 @@ module kuf_tile_formal #(
       .li_ack            (li_ack),
       .resp_valid        (resp_valid),
       .resp_word         (resp_word),
-      .resp_far_half     (resp_far_half),
+      .resp_down_full    (resp_down_full),
       .resp_far_visited  (resp_far_visited),
       .resp_role_edge    (resp_role_edge),
       .resp_role_boundary(resp_role_boundary),
@@ -198,6 +200,8 @@ module kuf_tile_formal #(
       .cfg_commit_layers(cfg_commit_layers),
       .cfg_final        (cfg_final),
       .cfg_time_edges   (cfg_time_edges),
+      .cfg_basis        (1'b0),
+      .cfg_weights      (cfg_weights),
       .cmd_valid        (cmd_valid),
       .cmd_code         (cmd_code),
       .load_valid       (load_valid),
@@ -309,7 +313,24 @@ module kuf_tile_formal #(
   end
 `endif
 
-  wire unused = &{1'b0, lo_data, resp_valid, resp_word, resp_far_half, resp_far_visited,
+  // Reachability witness, run as a proof that must fail: in MERGE a root
+  // message makes an edge of weight 3 or more newly full, so the free weights
+  // reach the tile's edge rule
+`ifdef KUF_FORMAL_REACH_FULL
+  wire [2:0] weight_slot = (dut.r1_port_reg == `KUF_PORT_UP || dut.r1_port_reg == `KUF_PORT_DOWN) ? 3'd2 :
+      (dut.r1_port_reg == `KUF_PORT_NW || dut.r1_port_reg == `KUF_PORT_SE) ? 3'd0 : 3'd1;
+  wire [`KUF_WEIGHT_W-1:0] port_weight = cfg_weights[weight_slot*`KUF_WEIGHT_W+:`KUF_WEIGHT_W];
+  wire root_job = dut.r1_valid_reg && dut.r1_source_reg == 2'd2 && dut.r1_kind_reg == 2'd0 &&
+      dut.phase_reg == 2'd1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      r_full : assert (!(root_job && dut.u_update.newly_full && port_weight >= 3'd3));
+    end
+  end
+`endif
+
+  wire unused = &{1'b0, lo_data, resp_valid, resp_word, resp_down_full, resp_far_visited,
       resp_role_edge, resp_role_boundary, min_valid, min_layer, tok_root, cpl_odd, min_mode};
 
 endmodule
