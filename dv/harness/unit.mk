@@ -244,13 +244,16 @@ test-top-soak: $(HARNESS_BIN)
 
 # Integer edge weights: the staging register and whole sets, unequal
 # diagonals in each basis, every weight 1 and 7, boundaries and the commit
-# line, and sets changed in the middle of a run. Cases up to distance 5 run
-# on the distance-5 build, the rest on the full-size build.
+# line, and sets changed in the middle of a run. Only the diagonal case needs
+# a distance above 5 and the full-size build, the others run on the
+# distance-5 build.
 WEIGHTS_TESTS := test-top-weights-diagonal test-top-weights-boundary test-top-weights-staging \
                  test-top-weights-extremes test-top-weights-epoch
 .PHONY: $(WEIGHTS_TESTS)
 $(eval $(call harness_full_test,test-top-weights-diagonal,weights_diagonal))
-$(eval $(call harness_full_test,test-top-weights-boundary,weights_boundary))
+
+test-top-weights-boundary: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_boundary,$(HARNESS_D5_SPACING))
 
 test-top-weights-staging: $(HARNESS_D5_BIN)
 	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_staging,$(HARNESS_D5_SPACING))
