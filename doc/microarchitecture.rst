@@ -321,9 +321,9 @@ concurrent twin runs in simulation (``make formal-sim``).
 On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. The ODD
 bound of the specification follows from the proved tile measures by a sum
 over the nine tiles that was done by hand. These proofs were made on the
-tile of release 1.0. The weighted tile's GROW stays inside each tile, so its
-bound needs no such sum, and none of its bounds has been proved yet. The
-MERGE bound is argued
+weighted tile, with the class weights free. Its GROW stays inside each
+tile, so the GROW bound (35 cycles) follows from one tile's proved measure
+with no sum. The MERGE bound is argued
 from the hop and scan counts of the specification together with
 ``tile_ack`` and ``tile_progress``, and is checked in simulation only
 (``a_bounded_completion``). Run times and results are in the test plan.
@@ -439,9 +439,10 @@ stage 1.
 
 ``make tile-area`` maps this one netlist with every position pin left as a
 free input and counts its cells less the 816 layer-store flops against the
-limit of 1,500. It reported 1,491 cells for the tile of release 1.0, and the
-weighted tile, which adds a 3-bit add and a 4-bit compare to the update
-stage, has not been measured yet.
+limit of 1,500. It reported 1,491 cells for the tile of release 1.0 and 1,586
+for the weighted tile, over the limit. The boundary list of the min leaf
+costs 89 of the extra cells, because it reads four role-masked full bits per
+layer in place of one stored boundary-half bit, and the edge rule costs 38.
 
 .. csv-table::
    :header: Priority, Job, Taken when

@@ -296,20 +296,17 @@ bound that depends on the phase the last command set. We count cycles of rest
 from 0 in the cycle after the last input, and from the bound on the root is
 low.
 
-The figures below were proved or argued on the 3 x 3 x 4 array with the tile
-of release 1.0, which grew edges by halves and sent GROW messages. The
-weighted tile sends nothing in GROW and sends its root and ``g`` on every
-neighbour port in MERGE, so the GROW and MERGE figures are left out until
-they have been worked out again, and the LOAD, PEEL and ODD figures are those
-of release 1.0 until the proofs have been run on the weighted tile.
+The figures below were proved or argued on the 3 x 3 x 4 array with the
+weighted tile, every class weight a free input from 1 to 7 held from one LOAD
+to the next.
 
 .. csv-table::
    :header: Last command, No slices, One slice per link, Basis
 
-   "LOAD, PEEL", 7, 7, "proved on the whole array (release 1.0)"
-   ODD, "2,137", "5,737", "tile measures proved on the whole array (release 1.0), their sum by hand"
-   GROW, not yet proved, not yet proved, "tile measures, no messages (below)"
-   MERGE, not yet worked out, not yet worked out, "argument below, simulation only"
+   "LOAD, PEEL", 7, 7, "proved on the whole array"
+   ODD, "2,137", "5,737", "tile measures proved on the whole array, their sum by hand"
+   GROW, 35, 35, "tile measure proved on the whole array, no sum over tiles"
+   MERGE, none, none, "argument below, simulation only"
 
 The proofs (``make formal-completion``) read the whole array with its
 command, completion and token trees and its links, at any legal distance and
@@ -349,7 +346,9 @@ no message, push or token in GROW. A tile's measure is then its own list and
 the job in its stage 1. Nothing another tile does can raise it, and every
 scan lowers it. The tiles therefore finish independently, the array is still
 once the slowest tile is, and the GROW bound follows from one tile's measure
-and the tree depths, with no sum over the tiles.
+and the tree depths, with no sum over the tiles. The proofs show a measure of
+at most 12 that falls at least every second cycle, so the bound is ``4 + 2
+(12 + 1) + 5 = 35`` cycles of rest.
 
 For MERGE no bound is proved. A vertex that receives a larger root over a
 full edge turns busy to answer it with no root falling, so a measure has to

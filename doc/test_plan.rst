@@ -422,10 +422,18 @@ hop and scan counts of the specification, which are argued, and on
 ``tile_ack`` and ``tile_progress``, which are proved at s = 0. No completion
 proof covers links with more than one slice or another array size.
 
-The results in the table were obtained on the tile of release 1.0, before
-integer edge weights. The weighted tile sends no GROW message and sends its
-root and ``g`` on every neighbour port in MERGE, and the tasks have not been
-run on it as of this revision.
+``make -k formal BUILD=/work/build_formal`` ran the 19 tasks one after another
+on the weighted RTL of commit 7ec7db8 in 16 minutes 14 seconds, with the
+class weights and basis free formal inputs (1 to 7, changed only in the cycle
+of a LOAD command). Every task gave its expected result: handshake 63 s, root
+33 s, completion_tree 38 s, tile_ack 38 s, tile_progress 57 s, cpl_lemmas
+52 s, cpl_grow 39 s, cpl_odd 66 s and their one-slice forms 50, 38 and 86 s
+proved, and the eight witnesses reached, among them the new reach_full
+(a message makes an edge of weight 3 or more newly full, step 9). ``make
+formal-completion`` gave every expected result too (15 minutes 27 seconds),
+on the same files but for one comment and the new witness. An array-wide
+witness of a heavy edge (bmc to depth 72) was too slow and is not in the
+target.
 
 Every task fails on a timeout (600 s) or an unknown result. ``make
 BUILD=$PWD/build/formal_h JOBS=2 formal-completion`` ran the twelve tasks of
