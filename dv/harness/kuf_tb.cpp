@@ -1244,6 +1244,30 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   if (straddles && commit < layers) cover["straddle"]++;
   if (saturated) cover["growth_saturated"]++;
 
+  // Edges made full by growth in a class of weight 1 or 7, and erased edges
+  // of a class whose weight is not 2
+  static const char* const class_names[kuf::kClasses] = {"nwse", "nesw", "time", "boundary"};
+  std::set<std::string> weight_points;
+  for (int l = 0; l < layers; ++l) {
+    const bool erasure_image = l < static_cast<int>(spec.erasures.size());
+    for (int index = 0; index < code.stabilizers; ++index) {
+      const int tile = (index / per_row) * decoder.geometry().slots() + index % per_row;
+      for (int port = 0; port <= kuf::kPortUp; ++port) {
+        const int edge_class = port == kuf::kPortUp ? kuf::kClassTime
+                                                    : decoder.geometry().edge_class(basis, tile, port);
+        if (edge_class < 0 || !decoder.fully_grown(l, tile, port)) continue;
+        const int position = port == kuf::kPortUp ? -1 : decoder.geometry().data_position(tile, port);
+        const bool erased = erasure_image && position >= 0 && spec.erasures[l][position];
+        const int weight = spec.weights[edge_class];
+        if (erased && weight != 2) weight_points.insert("erasure_weighted");
+        if (!erased && decoder.growth(l, tile) > 0 && (weight == 1 || weight == kuf::kGrowthMax)) {
+          weight_points.insert(std::string(class_names[edge_class]) + (weight == 1 ? "_w1" : "_w7"));
+        }
+      }
+    }
+  }
+  for (const std::string& point : weight_points) cover[point]++;
+
   // Every stabilizer of one layer fired
   for (int l = 0; l < layers; ++l) {
     bool every = true;
