@@ -79,6 +79,7 @@ struct RunView {
 
 WindowView decode_release(const WindowCase& input);
 RunView run_release(const RunCase& input);
+RunView run_current(const RunCase& input);
 
 }  // namespace release_compare
 
@@ -158,77 +159,6 @@ WindowView decode_release(const WindowCase& input) {
   return view;
 }
 
-RunView run_release(const RunCase& input) {
-  RunView view;
-  kuf::Config config;
-  config.distance = input.distance;
-  config.window = input.window;
-  config.basis = static_cast<kuf::Basis>(input.basis);
-  config.streams = input.streams;
-  config.code_capacity = input.code_capacity;
-  config.erasure = input.erasure;
-  config.logical_output = input.logical;
-  try {
-    kuf::Model model(config);
-    for (const RoundCase& round : input.rounds) {
-      if (round.write) {
-        kuf::Config next = model.written();
-        next.window = round.write_window;
-        next.basis = static_cast<kuf::Basis>(round.write_basis);
-        next.code_capacity = round.write_code_capacity;
-        next.logical_output = round.write_logical;
-        view.lines.push_back("write " +
-                             std::string(kuf::write_result_name(model.write_config(next))));
-      }
-      kuf::RoundInput in;
-      in.x = round.x;
-      in.z = round.z;
-      in.erasure = round.erasure;
-      in.final = round.final;
-      in.cycle = round.cycle;
-      model.push_round(round.stream, in);
-      for (int s = 0; s < input.streams; ++s) {
-        kuf::Record record;
-        while (model.pop_record(s, record)) {
-          std::string line = "record " + std::to_string(record.stream) + " " +
-                             std::to_string(static_cast<int>(record.basis)) + " " +
-                             std::to_string(record.seq) + " " + std::to_string(record.distance) +
-                             " " + std::to_string(record.logical) + " " +
-                             std::to_string(record.flip) + " " +
-                             std::to_string(record.observable) + " " +
-                             std::to_string(record.epoch->number) + " " +
-                             std::to_string(record.last_basis) + " ";
-          for (uint8_t bit : record.mask) line += bit ? '1' : '0';
-          view.lines.push_back(line);
-          model.record_sent(record);
-        }
-      }
-    }
-    for (const kuf::WindowStats& w : model.window_stats()) {
-      view.lines.push_back(
-          "window " + std::to_string(w.stream) + " " + std::to_string(static_cast<int>(w.basis)) +
-          " " + std::to_string(w.first_seq) + " " + std::to_string(w.distance) + " " +
-          std::to_string(w.layers) + " " + std::to_string(w.commit_layers) + " " +
-          std::to_string(w.final) + " " + std::to_string(w.first_of_run) + " " +
-          std::to_string(w.growth_steps) + " " + std::to_string(w.clusters) + " " +
-          std::to_string(w.peel_entries));
-    }
-    for (int s = 0; s < input.streams; ++s) {
-      for (kuf::Basis pauli : {kuf::Basis::X, kuf::Basis::Z}) {
-        std::string line = "frame " + std::to_string(s) + " " +
-                           std::to_string(static_cast<int>(pauli)) + " " +
-                           std::to_string(model.observable(s, pauli)) + " " +
-                           std::to_string(model.stagger(s)) + " ";
-        for (uint8_t bit : model.frame(s, pauli)) line += bit ? '1' : '0';
-        view.lines.push_back(line);
-      }
-    }
-  } catch (const kuf::ModelError& e) {
-    view.error = e.what();
-  }
-  return view;
-}
-
 }  // namespace release_compare
 
 #else
@@ -298,78 +228,6 @@ WindowView decode_current(const WindowCase& input) {
   for (int t = 0; t < kArrayTiles; ++t) view.writeback.push_back(result.writeback[t]);
   view.counts = {result.growth_steps, result.clusters,     result.peel_entries,
                  result.peel_depth_sum, result.merge_phases, result.odd_phases};
-  return view;
-}
-
-RunView run_current(const RunCase& input) {
-  RunView view;
-  kuf::Config config;
-  config.distance = input.distance;
-  config.window = input.window;
-  config.basis = static_cast<kuf::Basis>(input.basis);
-  config.streams = input.streams;
-  config.code_capacity = input.code_capacity;
-  config.erasure = input.erasure;
-  config.logical_output = input.logical;
-  try {
-    kuf::Model model(config);
-    for (const RoundCase& round : input.rounds) {
-      if (round.write) {
-        kuf::Config next = model.written();
-        next.window = round.write_window;
-        next.basis = static_cast<kuf::Basis>(round.write_basis);
-        next.code_capacity = round.write_code_capacity;
-        next.logical_output = round.write_logical;
-        view.lines.push_back("write " +
-                             std::string(kuf::write_result_name(model.write_config(next))));
-      }
-      kuf::RoundInput in;
-      in.x = round.x;
-      in.z = round.z;
-      in.erasure = round.erasure;
-      in.final = round.final;
-      in.cycle = round.cycle;
-      model.push_round(round.stream, in);
-      for (int s = 0; s < input.streams; ++s) {
-        kuf::Record record;
-        while (model.pop_record(s, record)) {
-          std::string line = "record " + std::to_string(record.stream) + " " +
-                             std::to_string(static_cast<int>(record.basis)) + " " +
-                             std::to_string(record.seq) + " " + std::to_string(record.distance) +
-                             " " + std::to_string(record.logical) + " " +
-                             std::to_string(record.flip) + " " +
-                             std::to_string(record.observable) + " " +
-                             std::to_string(record.epoch->number) + " " +
-                             std::to_string(record.last_basis) + " ";
-          for (uint8_t bit : record.mask) line += bit ? '1' : '0';
-          view.lines.push_back(line);
-          model.record_sent(record);
-        }
-      }
-    }
-    for (const kuf::WindowStats& w : model.window_stats()) {
-      if (w.weights != kuf::kUnitWeights) view.error = "a window decoded with weights other than 2";
-      view.lines.push_back(
-          "window " + std::to_string(w.stream) + " " + std::to_string(static_cast<int>(w.basis)) +
-          " " + std::to_string(w.first_seq) + " " + std::to_string(w.distance) + " " +
-          std::to_string(w.layers) + " " + std::to_string(w.commit_layers) + " " +
-          std::to_string(w.final) + " " + std::to_string(w.first_of_run) + " " +
-          std::to_string(w.growth_steps) + " " + std::to_string(w.clusters) + " " +
-          std::to_string(w.peel_entries));
-    }
-    for (int s = 0; s < input.streams; ++s) {
-      for (kuf::Basis pauli : {kuf::Basis::X, kuf::Basis::Z}) {
-        std::string line = "frame " + std::to_string(s) + " " +
-                           std::to_string(static_cast<int>(pauli)) + " " +
-                           std::to_string(model.observable(s, pauli)) + " " +
-                           std::to_string(model.stagger(s)) + " ";
-        for (uint8_t bit : model.frame(s, pauli)) line += bit ? '1' : '0';
-        view.lines.push_back(line);
-      }
-    }
-  } catch (const kuf::ModelError& e) {
-    view.error = e.what();
-  }
   return view;
 }
 
@@ -706,3 +564,88 @@ int main(int argc, char** argv) {
 }
 
 #endif
+
+// Both sides compile the run of a round sequence, each against its own model
+#ifdef KUF_RELEASE_SIDE
+#define KUF_RUN run_release
+#else
+#define KUF_RUN run_current
+#endif
+
+namespace release_compare {
+
+RunView KUF_RUN(const RunCase& input) {
+  RunView view;
+  kuf::Config config;
+  config.distance = input.distance;
+  config.window = input.window;
+  config.basis = static_cast<kuf::Basis>(input.basis);
+  config.streams = input.streams;
+  config.code_capacity = input.code_capacity;
+  config.erasure = input.erasure;
+  config.logical_output = input.logical;
+  try {
+    kuf::Model model(config);
+    for (const RoundCase& round : input.rounds) {
+      if (round.write) {
+        kuf::Config next = model.written();
+        next.window = round.write_window;
+        next.basis = static_cast<kuf::Basis>(round.write_basis);
+        next.code_capacity = round.write_code_capacity;
+        next.logical_output = round.write_logical;
+        view.lines.push_back("write " +
+                             std::string(kuf::write_result_name(model.write_config(next))));
+      }
+      kuf::RoundInput in;
+      in.x = round.x;
+      in.z = round.z;
+      in.erasure = round.erasure;
+      in.final = round.final;
+      in.cycle = round.cycle;
+      model.push_round(round.stream, in);
+      for (int s = 0; s < input.streams; ++s) {
+        kuf::Record record;
+        while (model.pop_record(s, record)) {
+          std::string line = "record " + std::to_string(record.stream) + " " +
+                             std::to_string(static_cast<int>(record.basis)) + " " +
+                             std::to_string(record.seq) + " " + std::to_string(record.distance) +
+                             " " + std::to_string(record.logical) + " " +
+                             std::to_string(record.flip) + " " +
+                             std::to_string(record.observable) + " " +
+                             std::to_string(record.epoch->number) + " " +
+                             std::to_string(record.last_basis) + " ";
+          for (uint8_t bit : record.mask) line += bit ? '1' : '0';
+          view.lines.push_back(line);
+          model.record_sent(record);
+        }
+      }
+    }
+    for (const kuf::WindowStats& w : model.window_stats()) {
+#ifndef KUF_RELEASE_SIDE
+      if (w.weights != kuf::kUnitWeights) view.error = "a window decoded with weights other than 2";
+#endif
+      view.lines.push_back(
+          "window " + std::to_string(w.stream) + " " + std::to_string(static_cast<int>(w.basis)) +
+          " " + std::to_string(w.first_seq) + " " + std::to_string(w.distance) + " " +
+          std::to_string(w.layers) + " " + std::to_string(w.commit_layers) + " " +
+          std::to_string(w.final) + " " + std::to_string(w.first_of_run) + " " +
+          std::to_string(w.growth_steps) + " " + std::to_string(w.clusters) + " " +
+          std::to_string(w.peel_entries));
+    }
+    for (int s = 0; s < input.streams; ++s) {
+      for (kuf::Basis pauli : {kuf::Basis::X, kuf::Basis::Z}) {
+        std::string line = "frame " + std::to_string(s) + " " +
+                           std::to_string(static_cast<int>(pauli)) + " " +
+                           std::to_string(model.observable(s, pauli)) + " " +
+                           std::to_string(model.stagger(s)) + " ";
+        for (uint8_t bit : model.frame(s, pauli)) line += bit ? '1' : '0';
+        view.lines.push_back(line);
+      }
+    }
+  } catch (const kuf::ModelError& e) {
+    view.error = e.what();
+  }
+  return view;
+}
+
+}  // namespace release_compare
