@@ -69,20 +69,27 @@ $(HARNESS_BUILD)/obj_d%/Vkuf_top_tb: $(HARNESS_BUILD)/obj_d%/.generated $(HARNES
 	rm -f $(@D)/kuf_*.o
 	$(MAKE) -C $(@D) -f Vkuf_top.mk -j $(JOBS) $(HARNESS_OPT)
 
-# Target runs: optimised build with two simulation threads
-HARNESS_FAST_BIN := $(HARNESS_BUILD)/obj_fast/Vkuf_top_tb
+# Target runs: optimised build with two simulation threads. The bound
+# checkers take most of its speed on the weighted array (about 150 against
+# 1,300 cycles a second at distance 9 with six threads), so
+# HARNESS_FAST_CHECKERS=0 leaves them out, in a folder of its own. Every CI
+# case runs with them.
 HARNESS_FAST_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 HARNESS_FAST_THREADS ?= 2
+HARNESS_FAST_CHECKERS ?= 1
+HARNESS_FAST_DIR := $(HARNESS_BUILD)/obj_fast$(if $(filter 0,$(HARNESS_FAST_CHECKERS)),_nocheck)
+HARNESS_FAST_BIN := $(HARNESS_FAST_DIR)/Vkuf_top_tb
+HARNESS_FAST_VFLAGS = $(filter-out $(COVERAGE_FLAGS),$(HARNESS_VFLAGS))
 
-$(HARNESS_BUILD)/obj_fast/.generated: $(HARNESS_RTL_DEPS)
+$(HARNESS_FAST_DIR)/.generated: $(HARNESS_RTL_DEPS)
 	@mkdir -p $(HARNESS_BUILD)
-	$(VERILATOR) $(filter-out $(COVERAGE_FLAGS),$(HARNESS_VFLAGS)) --threads $(HARNESS_FAST_THREADS) \
-	  --Mdir $(HARNESS_BUILD)/obj_fast
+	$(VERILATOR) $(if $(filter 0,$(HARNESS_FAST_CHECKERS)),$(subst -f rtl/checkers.f,,$(HARNESS_FAST_VFLAGS)),$(HARNESS_FAST_VFLAGS)) \
+	  --threads $(HARNESS_FAST_THREADS) --Mdir $(HARNESS_FAST_DIR)
 	@touch $@
 
-$(HARNESS_FAST_BIN): $(HARNESS_BUILD)/obj_fast/.generated $(HARNESS_C_DEPS)
-	rm -f $(HARNESS_BUILD)/obj_fast/kuf_*.o
-	$(MAKE) -C $(HARNESS_BUILD)/obj_fast -f Vkuf_top.mk -j $(JOBS) $(HARNESS_FAST_OPT)
+$(HARNESS_FAST_BIN): $(HARNESS_FAST_DIR)/.generated $(HARNESS_C_DEPS)
+	rm -f $(HARNESS_FAST_DIR)/kuf_*.o
+	$(MAKE) -C $(HARNESS_FAST_DIR) -f Vkuf_top.mk -j $(JOBS) $(HARNESS_FAST_OPT)
 
 .PHONY: harness-fast
 harness-fast: $(HARNESS_FAST_BIN)
