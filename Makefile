@@ -13,6 +13,21 @@ LINT_BUILDS :=
 # Unit and top-level tests add themselves here
 TEST_TARGETS :=
 
+# Unit testbench build: folder, top module, sources, extra options
+define verilate_unit
+	@mkdir -p $(1)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	    -Irtl/include --top-module $(2) -Mdir $(1) $(4) \
+	    -CFLAGS "$(CXXFLAGS_DV) -I$(ROOT)/dv/common" -o V$(2) $(3)
+endef
+
+# One run of a unit testbench a seed, stopping at the first failure
+define run_seeds
+	@for seed in $(2); do \
+	    $(1) +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done
+endef
+
 -include $(sort $(wildcard dv/*/unit.mk))
 -include dv/coverage/coverage.mk
 -include formal/formal.mk

@@ -332,6 +332,20 @@ struct RateCount {
   uint64_t slow_windows = 0;
 };
 
+void offer_descriptor(Vkuf_commit_tb* dut, const Window& w) {
+  dut->desc_valid = 1;
+  dut->desc_stream = w.stream;
+  dut->desc_basis = w.basis;
+  dut->desc_first_seq = w.first_seq;
+  dut->desc_layers = w.layers;
+  dut->desc_commit_layers = w.commit;
+  dut->desc_final = w.final;
+  dut->desc_first_of_run = w.first_of_run;
+  dut->desc_distance = w.distance;
+  dut->desc_logical = w.logical;
+  dut->desc_last_basis = w.last_basis;
+}
+
 bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   Vkuf_commit_tb* dut = bench.dut.get();
   gen.large = phase.large;
@@ -413,18 +427,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       edge_window = 0;
       edge_index = 0;
       // Descriptor offered in the first cycle after reset
-      const Window& w = windows[0];
-      dut->desc_valid = 1;
-      dut->desc_stream = w.stream;
-      dut->desc_basis = w.basis;
-      dut->desc_first_seq = w.first_seq;
-      dut->desc_layers = w.layers;
-      dut->desc_commit_layers = w.commit;
-      dut->desc_final = w.final;
-      dut->desc_first_of_run = w.first_of_run;
-      dut->desc_distance = w.distance;
-      dut->desc_logical = w.logical;
-      dut->desc_last_basis = w.last_basis;
+      offer_descriptor(dut, windows[0]);
       dut->eval();
       if (!dut->desc_ready) bench.error("descriptor not taken in the first cycle after reset");
       desc_sent = 1;
@@ -439,18 +442,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
 
     // Descriptor source
     if (desc_sent < windows.size() && gen.chance(60)) {
-      const Window& w = windows[desc_sent];
-      dut->desc_valid = 1;
-      dut->desc_stream = w.stream;
-      dut->desc_basis = w.basis;
-      dut->desc_first_seq = w.first_seq;
-      dut->desc_layers = w.layers;
-      dut->desc_commit_layers = w.commit;
-      dut->desc_final = w.final;
-      dut->desc_first_of_run = w.first_of_run;
-      dut->desc_distance = w.distance;
-      dut->desc_logical = w.logical;
-      dut->desc_last_basis = w.last_basis;
+      offer_descriptor(dut, windows[desc_sent]);
     } else if (!dut->desc_valid || !(desc_sent < windows.size())) {
       dut->desc_valid = 0;
     }

@@ -12,14 +12,8 @@ LINT_TOP_kuf_commit := kuf_commit
 LINT_TOP_kuf_top := kuf_top
 
 $(COMMIT_BUILD)/Vkuf_commit_tb: $(COMMIT_SOURCES) dv/commit/tb_commit.cpp rtl/include/kuf_defs.vh
-	@mkdir -p $(COMMIT_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	    -Irtl/include --top-module kuf_commit_tb -Mdir $(COMMIT_BUILD) \
-	    -CFLAGS "$(CXXFLAGS_DV)" -o Vkuf_commit_tb \
-	    $(COMMIT_SOURCES) $(ROOT)/dv/commit/tb_commit.cpp
+	$(call verilate_unit,$(COMMIT_BUILD),kuf_commit_tb,$(COMMIT_SOURCES) $(ROOT)/dv/commit/tb_commit.cpp)
 
 .PHONY: test-commit
 test-commit: $(COMMIT_BUILD)/Vkuf_commit_tb
-	@for seed in $(COMMIT_SEEDS); do \
-	    $(COMMIT_BUILD)/Vkuf_commit_tb +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
-	done
+	$(call run_seeds,$(COMMIT_BUILD)/Vkuf_commit_tb,$(COMMIT_SEEDS))

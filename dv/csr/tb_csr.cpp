@@ -1,6 +1,7 @@
 // Register block testbench with its own model of the register map
 #include "Vkuf_csr.h"
 #include "verilated.h"
+#include "kuf_check.h"
 
 #include <array>
 #include <cstdint>
@@ -29,19 +30,6 @@ constexpr int kWatchdog = 100000;
 
 uint64_t cycle = 0;
 int failures = 0;
-
-#define CHECK(cond, ...)                                                       \
-  do {                                                                         \
-    if (!(cond)) {                                                             \
-      ++failures;                                                              \
-      if (failures <= 20) {                                                    \
-        std::printf("FAIL cycle %llu line %d: ", (unsigned long long)cycle,    \
-                    __LINE__);                                                 \
-        std::printf(__VA_ARGS__);                                              \
-        std::printf("\n");                                                     \
-      }                                                                        \
-    }                                                                          \
-  } while (0)
 
 int field(uint32_t set, int lsb, int width) { return (set >> lsb) & ((1u << width) - 1); }
 int distance_of(uint32_t set) { return field(set, 0, 5); }

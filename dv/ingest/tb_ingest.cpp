@@ -1,6 +1,7 @@
 // Ingest and syndrome buffer testbench with its own model of the input rules
 #include "Vkuf_ingest_path.h"
 #include "verilated.h"
+#include "kuf_check.h"
 
 #include <array>
 #include <cstdint>
@@ -28,19 +29,6 @@ using Row = std::array<uint32_t, kRowWords>;
 
 uint64_t cycle = 0;
 int failures = 0;
-
-#define CHECK(cond, ...)                                                       \
-  do {                                                                         \
-    if (!(cond)) {                                                             \
-      ++failures;                                                              \
-      if (failures <= 20) {                                                    \
-        std::printf("FAIL cycle %llu line %d: ", (unsigned long long)cycle,    \
-                    __LINE__);                                                 \
-        std::printf(__VA_ARGS__);                                              \
-        std::printf("\n");                                                     \
-      }                                                                        \
-    }                                                                          \
-  } while (0)
 
 struct Format {
   int distance = 17;

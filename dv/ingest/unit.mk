@@ -9,29 +9,20 @@ TEST_TARGETS += test-ingest
 LINT_BUILDS += kuf_ingest
 LINT_TOP_kuf_ingest := kuf_ingest_path
 
-$(INGEST_BUILD)/Vkuf_ingest_path: $(INGEST_SOURCES) dv/ingest/tb_ingest.cpp rtl/include/kuf_defs.vh
-	@mkdir -p $(INGEST_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	    -Irtl/include --top-module kuf_ingest_path -Mdir $(INGEST_BUILD) \
-	    -CFLAGS "$(CXXFLAGS_DV)" -o Vkuf_ingest_path \
-	    $(INGEST_SOURCES) $(ROOT)/dv/ingest/tb_ingest.cpp
+$(INGEST_BUILD)/Vkuf_ingest_path: $(INGEST_SOURCES) dv/ingest/tb_ingest.cpp dv/common/kuf_check.h \
+    rtl/include/kuf_defs.vh
+	$(call verilate_unit,$(INGEST_BUILD),kuf_ingest_path,$(INGEST_SOURCES) $(ROOT)/dv/ingest/tb_ingest.cpp)
 
 # RAM wrapper shapes, once with the simulation model and once built from
 # testbench models of the macros
 INGEST_RAM_SOURCES := $(ROOT)/rtl/common/kuf_ram_sp.v $(ROOT)/dv/ingest/kuf_ram_tb.v
 
 $(INGEST_BUILD)/model/Vkuf_ram_tb: $(INGEST_RAM_SOURCES) dv/ingest/tb_ram.cpp
-	@mkdir -p $(INGEST_BUILD)/model
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	    --top-module kuf_ram_tb -Mdir $(INGEST_BUILD)/model -CFLAGS "$(CXXFLAGS_DV)" -o Vkuf_ram_tb \
-	    $(INGEST_RAM_SOURCES) $(ROOT)/dv/ingest/tb_ram.cpp
+	$(call verilate_unit,$(INGEST_BUILD)/model,kuf_ram_tb,$(INGEST_RAM_SOURCES) $(ROOT)/dv/ingest/tb_ram.cpp)
 
 $(INGEST_BUILD)/macro/Vkuf_ram_tb: $(INGEST_RAM_SOURCES) dv/ingest/kuf_fakeram_models.v dv/ingest/tb_ram.cpp
-	@mkdir -p $(INGEST_BUILD)/macro
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	    -DKUF_ASAP7_MACROS \
-	    --top-module kuf_ram_tb -Mdir $(INGEST_BUILD)/macro -CFLAGS "$(CXXFLAGS_DV)" -o Vkuf_ram_tb \
-	    $(INGEST_RAM_SOURCES) $(ROOT)/dv/ingest/kuf_fakeram_models.v $(ROOT)/dv/ingest/tb_ram.cpp
+	$(call verilate_unit,$(INGEST_BUILD)/macro,kuf_ram_tb,$(INGEST_RAM_SOURCES) \
+	    $(ROOT)/dv/ingest/kuf_fakeram_models.v $(ROOT)/dv/ingest/tb_ram.cpp,-DKUF_ASAP7_MACROS)
 
 .PHONY: test-ingest
 test-ingest: $(INGEST_BUILD)/Vkuf_ingest_path $(INGEST_BUILD)/model/Vkuf_ram_tb $(INGEST_BUILD)/macro/Vkuf_ram_tb
