@@ -13,59 +13,44 @@ module kuf_link_checker (
     input logic                  m_ack
 );
 
-  // Sending end
-  a_s_req_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_req) |-> !$past(s_ack))
-  else $error("link: request raised before the previous acknowledge fell");
+  // Sending end 0, receiving end 1
+  logic [1:0] req;
+  logic [1:0] ack;
+  logic [1:0][`KUF_MSG_W-1:0] data;
 
-  a_s_req_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(s_req) |-> $past(s_ack))
-  else $error("link: request dropped before it was acknowledged");
+  assign req = {m_req, s_req};
+  assign ack = {m_ack, s_ack};
+  assign data = {m_data, s_data};
 
-  a_s_ack_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_ack) |-> $past(s_req))
-  else $error("link: acknowledge without a request");
+  for (genvar e = 0; e < 2; e++) begin : g_end
+    localparam string END = e ? "receiver" : "sender";
 
-  a_s_ack_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(s_ack) |-> !$past(s_req))
-  else $error("link: acknowledge dropped while the request is high");
+    a_req_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(req[e]) |-> !$past(ack[e]))
+    else $error("link %s: request raised before the previous acknowledge fell", END);
 
-  a_s_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      s_req
-  ) && !$past(
-      s_ack
-  ) |-> s_data == $past(
-      s_data
-  ))
-  else $error("link: data changed between request and acknowledge");
+    a_req_fall :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(req[e]) |-> $past(ack[e]))
+    else $error("link %s: request dropped before it was acknowledged", END);
 
-  // Receiving end
-  a_m_req_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_req) |-> !$past(m_ack))
-  else $error("link: request raised before the previous acknowledge fell at the receiver");
+    a_ack_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(ack[e]) |-> $past(req[e]))
+    else $error("link %s: acknowledge without a request", END);
 
-  a_m_req_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(m_req) |-> $past(m_ack))
-  else $error("link: request dropped before it was acknowledged at the receiver");
+    a_ack_fall :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(ack[e]) |-> !$past(req[e]))
+    else $error("link %s: acknowledge dropped while the request is high", END);
 
-  a_m_ack_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_ack) |-> $past(m_req))
-  else $error("link: receiver acknowledged without a request");
-
-  a_m_ack_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(m_ack) |-> !$past(m_req))
-  else $error("link: receiver dropped acknowledge while the request is high");
-
-  a_m_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      m_req
-  ) && !$past(
-      m_ack
-  ) |-> m_data == $past(
-      m_data
-  ))
-  else $error("link: data changed between request and acknowledge at the receiver");
+    a_data_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        req[e]
+    ) && !$past(
+        ack[e]
+    ) |-> data[e] == $past(
+        data[e]
+    ))
+    else $error("link %s: data changed between request and acknowledge", END);
+  end
 
   c_message :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(m_ack));
