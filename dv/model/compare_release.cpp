@@ -78,6 +78,7 @@ struct RunView {
 };
 
 WindowView decode_release(const WindowCase& input);
+WindowView decode_current(const WindowCase& input);
 RunView run_release(const RunCase& input);
 RunView run_current(const RunCase& input);
 
@@ -86,80 +87,6 @@ RunView run_current(const RunCase& input);
 #ifdef KUF_RELEASE_SIDE
 
 #include <kuf_model.h>
-
-namespace release_compare {
-
-WindowView decode_release(const WindowCase& input) {
-  WindowView view;
-  kuf::WindowSpec spec;
-  spec.distance = input.distance;
-  spec.layers = input.layers;
-  spec.commit_layers = input.commit_layers;
-  spec.final = input.final;
-  spec.code_capacity = input.code_capacity;
-  for (int l = 0; l < input.layers; ++l) {
-    kuf::TileBits defects;
-    for (int t = 0; t < kArrayTiles; ++t) defects[t] = input.defects[l][t] != 0;
-    spec.defects.push_back(defects);
-    if (input.erasures.empty()) continue;
-    kuf::DataBits erasures;
-    for (int p = 0; p < kArrayData; ++p) erasures[p] = input.erasures[l][p] != 0;
-    spec.erasures.push_back(erasures);
-  }
-  kuf::WindowDecoder decoder(spec);
-  try {
-    decoder.run();
-  } catch (const kuf::ModelError& e) {
-    view.error = e.what();
-  }
-
-  // Fully grown edges from the words: both halves, the boundary's far half in bhalf
-  const int tiles = kuf::kTiles;
-  for (const kuf::PhaseState& state : decoder.phases()) {
-    PhaseView phase;
-    phase.phase = static_cast<int>(state.phase);
-    phase.step = state.step;
-    phase.words = state.words;
-    phase.full.assign(state.words.size(), 0);
-    auto half = [&](int layer, int tile, int port) {
-      return (state.words[layer * tiles + tile] >> (kuf::kWordHalfLsb + port)) & 1;
-    };
-    for (int l = 0; l < input.layers; ++l) {
-      for (int t = 0; t < tiles; ++t) {
-        const uint32_t word = state.words[l * tiles + t];
-        for (int port = 0; port < kuf::kPorts; ++port) {
-          const kuf::Role role = decoder.role(l, t, port);
-          if (role == kuf::kRoleOff || !half(l, t, port)) continue;
-          uint32_t far = 0;
-          if (role == kuf::kRoleBoundary) {
-            far = (word >> kuf::kWordBhalf) & 1;
-          } else if (port < kuf::kLinks) {
-            far = half(l, decoder.geometry().neighbour(t, port), 3 - port);
-          } else if (port == kuf::kPortUp) {
-            far = half(l + 1, t, kuf::kPortDown);
-          } else {
-            far = half(l - 1, t, kuf::kPortUp);
-          }
-          if (far) phase.full[l * tiles + t] |= 1u << port;
-        }
-      }
-    }
-    view.phases.push_back(std::move(phase));
-  }
-  for (const kuf::PeelEdge& e : decoder.edges()) view.edges.push_back({e.layer, e.tile, e.port});
-  const kuf::WindowResult& result = decoder.result();
-  for (const kuf::DataBits& mask : result.masks) {
-    std::vector<uint8_t> bits(kArrayData);
-    for (int p = 0; p < kArrayData; ++p) bits[p] = mask[p];
-    view.masks.push_back(bits);
-  }
-  for (int t = 0; t < kArrayTiles; ++t) view.writeback.push_back(result.writeback[t]);
-  view.counts = {result.growth_steps, result.clusters,     result.peel_entries,
-                 result.peel_depth_sum, result.merge_phases, result.odd_phases};
-  return view;
-}
-
-}  // namespace release_compare
 
 #else
 
@@ -171,67 +98,6 @@ WindowView decode_release(const WindowCase& input) {
 
 #include "kuf_model.h"
 #include "kuf_noise.h"
-
-namespace release_compare {
-
-WindowView decode_current(const WindowCase& input) {
-  WindowView view;
-  kuf::WindowSpec spec;
-  spec.distance = input.distance;
-  spec.layers = input.layers;
-  spec.commit_layers = input.commit_layers;
-  spec.final = input.final;
-  spec.code_capacity = input.code_capacity;
-  spec.basis = input.z_basis ? kuf::Basis::Z : kuf::Basis::X;
-  spec.weights = kuf::kUnitWeights;
-  for (int l = 0; l < input.layers; ++l) {
-    kuf::TileBits defects;
-    for (int t = 0; t < kArrayTiles; ++t) defects[t] = input.defects[l][t] != 0;
-    spec.defects.push_back(defects);
-    if (input.erasures.empty()) continue;
-    kuf::DataBits erasures;
-    for (int p = 0; p < kArrayData; ++p) erasures[p] = input.erasures[l][p] != 0;
-    spec.erasures.push_back(erasures);
-  }
-  kuf::WindowDecoder decoder(spec);
-  try {
-    decoder.run();
-  } catch (const kuf::ModelError& e) {
-    view.error = e.what();
-  }
-  const int tiles = kuf::kTiles;
-  for (const kuf::PhaseState& state : decoder.phases()) {
-    PhaseView phase;
-    phase.phase = static_cast<int>(state.phase);
-    phase.step = state.step;
-    phase.words = state.words;
-    phase.full.assign(state.words.size(), 0);
-    for (int l = 0; l < input.layers; ++l) {
-      for (int t = 0; t < tiles; ++t) {
-        uint8_t full = (state.words[l * tiles + t] >> kuf::kWordFullLsb) & kuf::kWordFullMask;
-        if (decoder.role(l, t, kuf::kPortDown) != kuf::kRoleOff &&
-            ((state.words[(l - 1) * tiles + t] >> (kuf::kWordFullLsb + kuf::kPortUp)) & 1)) {
-          full |= 1u << kuf::kPortDown;
-        }
-        phase.full[l * tiles + t] = full;
-      }
-    }
-    view.phases.push_back(std::move(phase));
-  }
-  for (const kuf::PeelEdge& e : decoder.edges()) view.edges.push_back({e.layer, e.tile, e.port});
-  const kuf::WindowResult& result = decoder.result();
-  for (const kuf::DataBits& mask : result.masks) {
-    std::vector<uint8_t> bits(kArrayData);
-    for (int p = 0; p < kArrayData; ++p) bits[p] = mask[p];
-    view.masks.push_back(bits);
-  }
-  for (int t = 0; t < kArrayTiles; ++t) view.writeback.push_back(result.writeback[t]);
-  view.counts = {result.growth_steps, result.clusters,     result.peel_entries,
-                 result.peel_depth_sum, result.merge_phases, result.odd_phases};
-  return view;
-}
-
-}  // namespace release_compare
 
 namespace {
 
@@ -565,14 +431,123 @@ int main(int argc, char** argv) {
 
 #endif
 
-// Both sides compile the run of a round sequence, each against its own model
+// Both sides compile the window decode and the run of a round sequence, each
+// against its own model
 #ifdef KUF_RELEASE_SIDE
+#define KUF_DECODE decode_release
 #define KUF_RUN run_release
 #else
+#define KUF_DECODE decode_current
 #define KUF_RUN run_current
 #endif
 
 namespace release_compare {
+
+namespace {
+
+#ifdef KUF_RELEASE_SIDE
+// The release words hold only the half edges, so a port is fully grown when
+// both halves are set, the boundary's far half being bhalf
+std::vector<uint8_t> full_ports(const kuf::WindowDecoder& decoder, const kuf::PhaseState& state,
+                                int layers) {
+  const int tiles = kuf::kTiles;
+  std::vector<uint8_t> full(state.words.size(), 0);
+  auto half = [&](int layer, int tile, int port) {
+    return (state.words[layer * tiles + tile] >> (kuf::kWordHalfLsb + port)) & 1;
+  };
+  for (int l = 0; l < layers; ++l) {
+    for (int t = 0; t < tiles; ++t) {
+      const uint32_t word = state.words[l * tiles + t];
+      for (int port = 0; port < kuf::kPorts; ++port) {
+        const kuf::Role role = decoder.role(l, t, port);
+        if (role == kuf::kRoleOff || !half(l, t, port)) continue;
+        uint32_t far = 0;
+        if (role == kuf::kRoleBoundary) {
+          far = (word >> kuf::kWordBhalf) & 1;
+        } else if (port < kuf::kLinks) {
+          far = half(l, decoder.geometry().neighbour(t, port), 3 - port);
+        } else if (port == kuf::kPortUp) {
+          far = half(l + 1, t, kuf::kPortDown);
+        } else {
+          far = half(l - 1, t, kuf::kPortUp);
+        }
+        if (far) full[l * tiles + t] |= 1u << port;
+      }
+    }
+  }
+  return full;
+}
+#else
+// The current words hold a full bit per port except DOWN, which is the UP bit
+// of the vertex below
+std::vector<uint8_t> full_ports(const kuf::WindowDecoder& decoder, const kuf::PhaseState& state,
+                                int layers) {
+  const int tiles = kuf::kTiles;
+  std::vector<uint8_t> full(state.words.size(), 0);
+  for (int l = 0; l < layers; ++l) {
+    for (int t = 0; t < tiles; ++t) {
+      uint8_t ports = (state.words[l * tiles + t] >> kuf::kWordFullLsb) & kuf::kWordFullMask;
+      if (decoder.role(l, t, kuf::kPortDown) != kuf::kRoleOff &&
+          ((state.words[(l - 1) * tiles + t] >> (kuf::kWordFullLsb + kuf::kPortUp)) & 1)) {
+        ports |= 1u << kuf::kPortDown;
+      }
+      full[l * tiles + t] = ports;
+    }
+  }
+  return full;
+}
+#endif
+
+}  // namespace
+
+WindowView KUF_DECODE(const WindowCase& input) {
+  WindowView view;
+  kuf::WindowSpec spec;
+  spec.distance = input.distance;
+  spec.layers = input.layers;
+  spec.commit_layers = input.commit_layers;
+  spec.final = input.final;
+  spec.code_capacity = input.code_capacity;
+#ifndef KUF_RELEASE_SIDE
+  spec.basis = input.z_basis ? kuf::Basis::Z : kuf::Basis::X;
+  spec.weights = kuf::kUnitWeights;
+#endif
+  for (int l = 0; l < input.layers; ++l) {
+    kuf::TileBits defects;
+    for (int t = 0; t < kArrayTiles; ++t) defects[t] = input.defects[l][t] != 0;
+    spec.defects.push_back(defects);
+    if (input.erasures.empty()) continue;
+    kuf::DataBits erasures;
+    for (int p = 0; p < kArrayData; ++p) erasures[p] = input.erasures[l][p] != 0;
+    spec.erasures.push_back(erasures);
+  }
+  kuf::WindowDecoder decoder(spec);
+  try {
+    decoder.run();
+  } catch (const kuf::ModelError& e) {
+    view.error = e.what();
+  }
+
+  for (const kuf::PhaseState& state : decoder.phases()) {
+    PhaseView phase;
+    phase.phase = static_cast<int>(state.phase);
+    phase.step = state.step;
+    phase.words = state.words;
+    phase.full = full_ports(decoder, state, input.layers);
+    view.phases.push_back(std::move(phase));
+  }
+  for (const kuf::PeelEdge& e : decoder.edges()) view.edges.push_back({e.layer, e.tile, e.port});
+  const kuf::WindowResult& result = decoder.result();
+  for (const kuf::DataBits& mask : result.masks) {
+    std::vector<uint8_t> bits(kArrayData);
+    for (int p = 0; p < kArrayData; ++p) bits[p] = mask[p];
+    view.masks.push_back(bits);
+  }
+  for (int t = 0; t < kArrayTiles; ++t) view.writeback.push_back(result.writeback[t]);
+  view.counts = {result.growth_steps, result.clusters,     result.peel_entries,
+                 result.peel_depth_sum, result.merge_phases, result.odd_phases};
+  return view;
+}
 
 RunView KUF_RUN(const RunCase& input) {
   RunView view;

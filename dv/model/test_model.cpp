@@ -33,14 +33,19 @@ int checks = 0;
     }                                                     \
   } while (0)
 
-WindowSpec single_layer(int distance, std::vector<int> defect_tiles) {
+WindowSpec layered(int distance, int layers, int commit_layers, bool final) {
   WindowSpec spec;
   spec.distance = distance;
-  spec.layers = 1;
-  spec.commit_layers = 1;
-  spec.final = true;
+  spec.layers = layers;
+  spec.commit_layers = commit_layers;
+  spec.final = final;
+  spec.defects.assign(layers, TileBits());
+  return spec;
+}
+
+WindowSpec single_layer(int distance, std::vector<int> defect_tiles) {
+  WindowSpec spec = layered(distance, 1, 1, true);
   spec.code_capacity = true;
-  spec.defects.assign(1, TileBits());
   for (int t : defect_tiles) spec.defects[0].set(t);
   return spec;
 }
@@ -198,12 +203,7 @@ void test_hand_cases() {
 
   // Measurement error across the commit line: write-back, no data correction
   {
-    WindowSpec spec;
-    spec.distance = 5;
-    spec.layers = 4;
-    spec.commit_layers = 2;
-    spec.final = false;
-    spec.defects.assign(4, TileBits());
+    WindowSpec spec = layered(5, 4, 2, false);
     spec.defects[1].set(17);
     spec.defects[2].set(17);
     expect_mask("commit line", spec, 1, {{}, {}}, {{2, 17, kPortDown}});
@@ -215,12 +215,7 @@ void test_hand_cases() {
 
   // The same pair one layer further up is discarded with the buffer region
   {
-    WindowSpec spec;
-    spec.distance = 5;
-    spec.layers = 4;
-    spec.commit_layers = 2;
-    spec.final = false;
-    spec.defects.assign(4, TileBits());
+    WindowSpec spec = layered(5, 4, 2, false);
     spec.defects[2].set(17);
     spec.defects[3].set(17);
     WindowDecoder decoder(spec);
@@ -231,12 +226,7 @@ void test_hand_cases() {
 
   // A lone defect in the newest layer reaches the open time boundary
   {
-    WindowSpec spec;
-    spec.distance = 5;
-    spec.layers = 2;
-    spec.commit_layers = 1;
-    spec.final = false;
-    spec.defects.assign(2, TileBits());
+    WindowSpec spec = layered(5, 2, 1, false);
     spec.defects[1].set(17);
     WindowDecoder decoder(spec);
     decoder.run();
@@ -1132,12 +1122,7 @@ void test_weight_boundaries() {
 
   // Open time boundary and the time edge below it take the time weight
   for (int w = kWeightMin; w <= 6; ++w) {
-    WindowSpec spec;
-    spec.distance = 5;
-    spec.layers = 2;
-    spec.commit_layers = 1;
-    spec.final = false;
-    spec.defects.assign(2, TileBits());
+    WindowSpec spec = layered(5, 2, 1, false);
     spec.defects[1].set(17);
     spec.weights = {7, 7, w, 7};
     WindowDecoder decoder(spec);
@@ -1163,12 +1148,7 @@ void test_weight_boundaries() {
 
   // A measurement error: the time edge with its own weight
   for (int w = kWeightMin; w <= kWeightMax; ++w) {
-    WindowSpec spec;
-    spec.distance = 5;
-    spec.layers = 2;
-    spec.commit_layers = 2;
-    spec.final = true;
-    spec.defects.assign(2, TileBits());
+    WindowSpec spec = layered(5, 2, 2, true);
     spec.defects[0].set(17);
     spec.defects[1].set(17);
     spec.weights = {7, 7, w, 7};
