@@ -126,42 +126,138 @@ Decode-cost estimate
 --------------------
 
 ``make estimate`` streams phenomenological noise with ``p = 0.1%`` through
-the model and converts each window's phases into cycles. This is an
-estimate from the model and says nothing about the RTL's own timing. The
-tile pipeline depth is read from ``rtl/include/kuf_defs.vh`` at run time,
-and the tree depths (command, completion, access, min and token) follow
-from the full-size build. The cost model is:
+the model and converts each window's phases into cycles with a cost model
+of the weighted RTL. The model decodes every window with the edge weights of
+a WEIGHTS word (``--weights``, every weight 2 by default), so the growth
+steps per weight come from its own decoding. At distance 17 a basis window
+takes 1.7, 3.4 and 6.1 growth steps on average with every weight 2, 4 and 7.
+These figures are the model's estimate. They never stand in for the RTL's
+own figures, which come from the top-level harness.
+
+Each phase is given cycles from the counts the model records for it:
 
 .. csv-table::
    :header: Step, Cycles
 
-   LOAD, "command depth + 2 per layer"
-   every MERGE, ODD and GROW, "command depth + pipeline depth + 2 x completion depth"
-   MERGE and ODD propagation, "4 per hop (pipeline depth + 2 for a link) over the longest path from a root, plus the most vertex-layers one tile updates"
-   MERGE tokens, "token depth + access round trip + one per token, when any token is sent"
-   GROW, "one hop plus the most odd vertex-layers of one tile"
-   PEEL, "min depth, then per cluster min depth + access round trip x (BFS depth + 1), plus 2 per BFS list entry"
+   LOAD, "command depth + 2 per layer (4 with erasure)"
+   "every MERGE, ODD and GROW, and the PEEL command", "completion rule (command depth + pipeline depth + completion depth + max(completion depth, 2), 14 at full size) + the tail of the phase"
+   GROW tail, "1 + 2 x the most odd vertex-layers of one tile"
+   ODD tail, "1 + 5 per hop + 2 x the most odd vertex-layers of one tile"
+   MERGE tail, "1.3 + 1.5 per hop + 10.2 x the most vertex-layers of one tile whose root changed + 1 per parity token + 3.9 x the most vertex-layers one tile grew in the GROW before"
+   peeling engine, "21 + 11 per cluster + 9.1 per BFS list entry"
    window latency, "16 (ingest) + X decode + Z decode + 100 (output), as in the budget table of the architecture plan"
 
-Results of ``make estimate``:
+A hop is one link or time step on the longest path over full edges from a
+root (from an odd root in ODD). The tree depths follow from the full-size
+build, and the pipeline depth is read from ``rtl/include/kuf_defs.vh`` at
+run time.
+
+Release 1.0's table was derived from the phase budget of the architecture
+plan, and no run that fitted it is recorded.
+In the weighted tile GROW sends no message, and the MERGE after it sends
+root and growth count on every neighbour port of every vertex that grew,
+which is why the GROW tail has no hop and the MERGE tail counts the grown
+vertex-layers.
+
+Measuring the cost model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the tails on the RTL of commit 25fa971 (the RTL of the
+weighted latency runs, unchanged since) with the array testbench, built as
+for ``make test-array`` (10 x 4 x 12 array, trees three deep). A copy of
+the testbench, which is not part of the project, printed the length of
+every phase next to the model's counts for that phase. Its lengths equal
+the gaps between commands that the unmodified testbench prints with
+``+verbose`` less its read-back of every word, which we checked on all 387
+phases of seed 1. The testbench issues the next command in the cycle the
+completion rule ends. The sequencer registers its command first, so by its
+RTL each of its phases is one cycle longer, and a tail is the testbench's
+phase length less the completion rule, plus one.
+
+The copy ran 12-layer windows at ``p = 0.3%`` with every weight 2, 4 and 7
+(two seeds of 40 windows each per weight) and the testbench's own directed
+and random windows at seeds 1 to 3 (153 windows with denser noise, erasures
+and mixed weights). The GROW tail is exact on all 1,154 GROW phases. The ODD
+tail is exact on every sparse window and 6 cycles off (rms) on the dense
+ones. The MERGE tail is a least-squares fit over the 1,547 MERGE phases,
+3.2 to 3.3 cycles off (rms) on the sparse windows of each weight and 14 on
+the dense ones. On the distance-5 build (6 x 2 x 10, trees two deep), with
+40 windows at ``p = 0.5%`` for each of the three weights, the same tails
+put ODD and GROW within 3 cycles and MERGE within 2.6 to 3.3 cycles rms, so
+only the completion rule depends on the tree depth.
+
+The peeling engine was measured with a copy of its testbench in the budget
+mode of ``make peel-budget`` (1,000 windows at ``d = 17``, 34 layers,
+``p = 0.1%``, access round trip 10, min-tree depth 4). The fit is 6.4 cycles
+off (rms) per window, where the rule of release 1.0 came out 52 cycles short
+on average. With every weight 4 and every weight 7 the same windows took 3.5
+and 6.2 growth steps on average instead of 1.7, and each was peeled in
+exactly the cycles it took with every weight 2.
+
+LOAD, the hand-over from the PEEL command to the engine and the token unit
+of the window manager were not measured. LOAD keeps the rule of release
+1.0, and the testbench accepts tokens on 70% of cycles at random, which is
+not how the RTL's token path behaves.
+
+Results
+~~~~~~~
+
+Results of ``make estimate`` (seed 1):
 
 .. csv-table::
-   :header: Case, Rounds, Windows, Growth steps p99, Decode cycles p99, Latency p99, Worst X+Z pair, Cycles per window
+   :header: Case, Weights, Rounds, Basis windows, Growth steps p99, Decode p50 / p99 / max, Latency p50 / p99 / max, Worst X+Z pair, Cycles per window
 
-   "d = 17, one stream, both bases", 2000, 234, 2, 629, 1273, 1261, 9775
-   "d = 9, four streams, both bases", 20000, 17776, 2, 315, 657, 696, 5175
+   "d = 17, one stream, both bases", every 2, "2,000", 234, 2, "513 / 849 / 911", "1,144 / 1,564 / 1,748", "1,632", "9,775"
+   "d = 9, four streams, both bases", every 2, "20,000", "17,776", 2, "195 / 428 / 741", "541 / 846 / 1,138", "1,022", "5,175"
+   "d = 17, one stream, both bases", every 4, "2,000", 234, 4, "626 / 986 / 1,040", "1,351 / 1,829 / 2,001", "1,885", "9,775"
+   "d = 17, one stream, both bases", every 7, "2,000", 234, 7, "806 / 1,185 / 1,230", "1,684 / 2,255 / 2,384", "2,268", "9,775"
 
-Under this cost model the latency target (99th percentile below 2,000
+Under the cost model the latency target (99th percentile below 2,000
 cycles) and the throughput target (every pair of decodes within the rounds
-that one window commits) are met. Overflow is not modelled, because the
-model has no buffer timing. The real figures come from the top-level
-harness.
+that one window commits) are met with every weight 2. With every weight 7
+the 99th percentile of the latency is above 2,000 cycles, so ``make
+estimate`` reports that run as not met and exits with an error. Overflow is
+not modelled, because the model has no buffer timing.
 
-The cost model is still that of release 1.0. It has not been revised for
-the weighted tile, in which GROW sends no message and MERGE finds the edges
-that became full, and it has not been run with weights other than 2. With
-every weight 2 the current model takes the phases of release 1.0, and the
-figures above came out the same when measured again on it.
+Check against the RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level harness measured the RTL at distance 17 with every weight 4
+and every weight 7 (2,000 rounds, ``p = 0.1%``, 117 windows of two bases).
+The harness draws its own noise, so its windows differ from the model's and
+only the distributions can be compared. The table sets the RTL's figures
+beside the estimate at seed 1, the range over seeds 1 to 10 (2,000 rounds
+each) and one run of 20,000 rounds (seed 11, 1,176 windows of two bases). The extra
+seeds were run by hand with the binary of ``make model-run``
+(``kuf_model_run estimate --distance 17 --rounds 2000 --weights 0x44444444
+--seed 2`` and so on). For the RTL the longest decode is WORST_CYC.
+
+.. csv-table::
+   :header: Weights, Source, Latency p50 / p99 / max, Longest decode
+
+   every 4, "RTL, ``make target-latency-d17-w4``", "1,401 / 1,803 / 1,805", 976
+   every 4, "estimate, seed 1", "1,351 / 1,829 / 2,001", "1,040"
+   every 4, "estimate, seeds 1 to 10", "1,329 to 1,446 / 1,817 to 2,009 / 1,845 to 2,219", "1,005 to 1,404"
+   every 4, "estimate, 20,000 rounds", "1,392 / 1,881 / 2,254", "1,445"
+   every 7, "RTL, ``make target-latency-d17-w7``", "1,792 / 2,215 / 2,234", "1,228"
+   every 7, "estimate, seed 1", "1,684 / 2,255 / 2,384", "1,230"
+   every 7, "estimate, seeds 1 to 10", "1,668 to 1,815 / 2,236 to 2,620 / 2,250 to 2,855", "1,200 to 1,851"
+   every 7, "estimate, 20,000 rounds", "1,743 / 2,293 / 2,861", "1,876"
+
+Both RTL medians fall inside the range of the ten seeds, and the median of
+the long run is 0.6% (weight 4) and 2.7% (weight 7) below them. The
+estimate runs high in the tail. Its 99th percentile over the long run is
+4.3% and 3.5% above the RTL's, and every seed gives a 99th percentile and a
+maximum above those of the RTL. The RTL's longest decode at weight 4 (976)
+is below every seed's, and the one at weight 7 (1,228) lies inside their
+range.
+
+With every weight 2 no target run has completed on the weighted RTL. The
+last complete run of ``make target-latency-d17`` was made on the RTL of
+commit 42583b1, before the weights (1,165 / 1,598 / 1,651, WORST_CYC 935).
+All four figures lie inside the range of the estimate's ten seeds (1,129 to
+1,209, 1,539 to 1,762, 1,588 to 1,803 and 886 to 1,110). That RTL sent
+fewer MERGE messages, so this is a weaker check.
 
 Limits
 ------

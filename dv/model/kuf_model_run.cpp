@@ -34,13 +34,14 @@ struct Options {
   long block = 500;
   long min_failures = 100;
   long stop_at = 0;
+  uint32_t weights = kWeightsReset;
 };
 
 [[noreturn]] void usage() {
   std::fprintf(stderr,
                "usage: kuf_model_run accuracy [--shots N] [--p P] [--rounds R] [--seed S]\n"
                "       kuf_model_run estimate [--distance D] [--streams S] [--rounds N] [--p P]\n"
-               "                              [--seed S] [--defs FILE]\n"
+               "                              [--seed S] [--defs FILE] [--weights WORD]\n"
                "       kuf_model_run weights [--distance D] [--shots N] [--data-ppm P]\n"
                "                             [--measurement-ppm P] [--seed S] [--threads T]\n"
                "                             [--min-failures F] [--stop-at F]\n");
@@ -80,6 +81,8 @@ Options parse(int argc, char** argv) {
       o.min_failures = std::stol(value);
     } else if (arg == "--stop-at") {
       o.stop_at = std::stol(value);
+    } else if (arg == "--weights") {
+      o.weights = static_cast<uint32_t>(std::stoul(value, nullptr, 0));
     } else {
       usage();
     }
@@ -279,34 +282,54 @@ int run_weights(const Options& o) {
   return enough && apart ? 0 : 1;
 }
 
+// Decode cycles of one basis window under the weighted tile. Every phase
+// lasts the completion rule of the sequencer plus a tail that the array
+// testbench measured on its 10 x 4 x 12 build. The peeling engine's figures
+// come from its own testbench at the full-size access round trip (10) and
+// min-tree depth (4).
 struct CostModel {
-  int cmd, pipe, cpl, acc, min, token;
-  int overhead() const { return cmd + pipe + 2 * cpl; }
-  int hop() const { return pipe + 2; }
-  int round_trip() const { return 2 * acc + pipe; }
+  int cmd, pipe, cpl;
+
+  int completion() const { return cmd + pipe + cpl + std::max(cpl, 2); }
+
+  // Tails past the completion rule
+  static double merge_tail(const WindowDecoder::PhaseCost& c, int grown) {
+    return 1.3 + 1.5 * c.hops + 10.2 * c.max_tile_work + c.tokens + 3.9 * grown;
+  }
+  static int odd_tail(const WindowDecoder::PhaseCost& c) {
+    return 1 + 5 * c.hops + 2 * c.max_tile_work;
+  }
+  static int grow_tail(const WindowDecoder::PhaseCost& c) { return 1 + 2 * c.max_tile_work; }
+  static double peel_engine(const WindowResult& r) {
+    return 21 + 11 * r.clusters + 9.1 * r.peel_entries;
+  }
 
   int decode(const WindowDecoder& w, bool erasure) const {
-    int cycles = cmd + w.spec().layers * (erasure ? 4 : 2);
+    double cycles = cmd + w.spec().layers * (erasure ? 4 : 2);
+
+    // Odd vertex-layers of the busiest tile in the last GROW, all of which
+    // send on every neighbour port in the MERGE that follows
+    int grown = 0;
     for (const auto& c : w.costs()) {
       switch (c.phase) {
         case Phase::Load:
           break;
         case Phase::Merge:
-          cycles += overhead() + c.hops * hop() + c.max_tile_work;
-          if (c.tokens > 0) cycles += token + round_trip() + c.tokens;
+          cycles += completion() + merge_tail(c, grown);
           break;
         case Phase::Odd:
-          cycles += overhead() + c.hops * hop() + c.max_tile_work;
+          cycles += completion() + odd_tail(c);
           break;
         case Phase::Grow:
-          cycles += overhead() + hop() + c.max_tile_work;
+          cycles += completion() + grow_tail(c);
+          grown = c.max_tile_work;
           break;
       }
     }
-    const WindowResult& r = w.result();
-    cycles += min + r.clusters * (min + round_trip()) + round_trip() * r.peel_depth_sum +
-              2 * r.peel_entries;
-    return cycles;
+
+    // PEEL command, then the peeling engine
+    cycles += completion() + peel_engine(w.result());
+    return static_cast<int>(std::lround(cycles));
   }
 };
 
@@ -322,13 +345,16 @@ int run_estimate(const Options& o) {
   const DefinitionsFile defines(o.defs);
   // Every tree of the full-size array is ceil(log4(144)) registers deep
   const int depth = BuildSize().tree_depth();
-  const CostModel cost{depth, defines.integer("KUF_TILE_PIPE_DEPTH"), depth, depth, depth, depth};
+  const CostModel cost{depth, defines.integer("KUF_TILE_PIPE_DEPTH"), depth};
   const double p = o.p < 0 ? 0.001 : o.p;
   Config config;
   config.distance = o.distance;
   config.window = 2 * o.distance;
   config.streams = o.streams;
   config.basis = Basis::Both;
+  config.weights = weights_of_word(o.weights);
+  const std::string fault = config.check();
+  if (!fault.empty()) throw ModelError("estimate: " + fault);
   Model model(config);
   model.set_measure_costs(true);
 
@@ -372,11 +398,11 @@ int run_estimate(const Options& o) {
   const int budget_cycles = (config.window / 2) * static_cast<int>(config.round_period);
   int worst_pair = 0;
   for (int v : latency) worst_pair = std::max(worst_pair, v - ingest - output);
-  std::printf("estimate: d=%d W=%d streams=%d p=%.4f rounds=%ld seed=%llu\n", o.distance,
-              config.window, o.streams, p, o.total_rounds,
-              static_cast<unsigned long long>(o.seed));
-  std::printf("cost model: overhead %d per phase, %d per hop, access round trip %d\n",
-              cost.overhead(), cost.hop(), cost.round_trip());
+  std::printf("estimate: d=%d W=%d streams=%d p=%.4f rounds=%ld seed=%llu weights=0x%08x\n",
+              o.distance, config.window, o.streams, p, o.total_rounds,
+              static_cast<unsigned long long>(o.seed), o.weights);
+  std::printf("cost model of the weighted RTL: completion rule %d cycles per phase\n",
+              cost.completion());
   std::printf("%-28s %8s %8s %8s %8s\n", "per basis window", "mean", "p50", "p99", "max");
   auto row = [](const char* name, const std::vector<int>& v) {
     double sum = 0;

@@ -40,9 +40,18 @@ accuracy-weights: $(MODEL_BUILD)/kuf_model_run
 	  --threads $(MODEL_THREADS) || status=1; \
 	exit $$status
 
+# The conditions of the two latency targets, then distance 17 with every
+# weight 4 and every weight 7. Every run prints its figures, and the target
+# fails when any of them misses a limit, as the weight-7 run does.
 estimate: $(MODEL_BUILD)/kuf_model_run
-	$(MODEL_BUILD)/kuf_model_run estimate --distance 17 --streams 1 --rounds 2000
-	$(MODEL_BUILD)/kuf_model_run estimate --distance 9 --streams 4 --rounds 20000
+	status=0; \
+	$(MODEL_BUILD)/kuf_model_run estimate --distance 17 --streams 1 --rounds 2000 || status=1; \
+	$(MODEL_BUILD)/kuf_model_run estimate --distance 9 --streams 4 --rounds 20000 || status=1; \
+	$(MODEL_BUILD)/kuf_model_run estimate --distance 17 --streams 1 --rounds 2000 \
+	  --weights 0x44444444 || status=1; \
+	$(MODEL_BUILD)/kuf_model_run estimate --distance 17 --streams 1 --rounds 2000 \
+	  --weights 0x77777777 || status=1; \
+	exit $$status
 
 # Release 1.0 model from git history, built beside the current one with its
 # namespace renamed; nothing of it is kept in the tree
