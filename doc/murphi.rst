@@ -3,13 +3,15 @@ Tile models
 
 Three Murphi models check the vertex tile before and alongside its RTL. The
 weighted protocol model covers the messages that tiles exchange under integer
-edge weights. The two models of release 1.0 cover the same messages with half
-bits and the pipeline inside one tile, cycle by cycle. ``make model-weights``
-builds the first with rumur, compiles it with ``cc -O2 -mcx16`` and runs it
-with two threads, ``make model-murphi`` does the same for the other two, and
-``make model`` runs all three. A target fails when a model reports an error,
-prints no result or runs past its limit (15 minutes for each weighted run,
-five for the others). No model runs in CI.
+edge weights, and the pipeline model the weighted tile's two stages, cycle by
+cycle. The protocol model of release 1.0 covers the same messages with half
+bits. ``make model-weights`` builds the weighted protocol model with rumur,
+compiles it with ``cc -O2 -mcx16`` and runs it with two threads, ``make
+model-murphi`` does the same for the pipeline model and the release 1.0
+protocol model, and ``make model`` runs all three. A target fails when a model
+reports an error, prints no result or runs past its limit (15 minutes for
+each weighted run and for the pipeline, five for the release 1.0 model). No
+model runs in CI.
 
 Weighted message protocol
 -------------------------
@@ -108,46 +110,112 @@ left in flight across a phase change is found. The model also checks:
 
 The model explores 506,810 states in about 10 seconds and finds no error.
 
-Pipeline of release 1.0
------------------------
+Weighted pipeline
+-----------------
 
-``model/murphi/tile_pipeline.m`` is one tile with two layers joined by a
-time edge and one spatial neighbour port. The neighbour may send up to two
-messages of the current phase's kind in each phase (root 1 or 3, either
-layer), acknowledge our requests after any delay and take a token in any
-cycle. Tokens for the tile's own roots come back as TOGGLE_PAR. The start
-states are every store a quiet MERGE can leave (roots, spatial and time
-halves, parity on roots), with the vertices on grown edges busy.
+``model/murphi/tile_pipeline.m`` is one weighted tile with two layers joined
+by a time edge and one spatial port, cycle by cycle. The layer word holds
+root, growth count g, the full bits of the spatial port, of a spatial
+boundary port and of UP, parity and busy. Layer 1 has no bit for its down
+edge and reads the UP bit of layer 0 instead, as the tile does. Layer 1's UP
+bit is the open time boundary when the window is not final.
 
-One rule is one clock cycle. It holds the tables of the RTL: the stage 0
-priority (toggle, push up, push down, link message, scan), the stage 1 read,
-update and write of one layer, the single output register shared by
-messages, pushes and the token, the busy column loaded from parity by the
-ODD command, the GROW list of parity without busy, and the search that
-alternates between the scan and the odd probe. The only stalls are those of
-the RTL: a scan waits for a free output register and for the previous scan
-to leave stage 1. A command follows after two quiet cycles. The model checks
-that
+Across the spatial port sits one neighbour vertex for each layer. It keeps
+its own g, full bit, root and busy bit, and takes our ROOT messages with the
+same edge rule and root compare as the tile, so the two ends of the edge can
+be compared. Its timing is free. It sends when it is busy in any cycle the
+link allows, acknowledges after any delay, and a token leaves the tile in
+any cycle. Tokens for the tile's own roots come back as TOGGLE_PAR. At the
+ODD command every neighbour vertex that is its own root chooses whether its
+cluster is odd, and an odd one grows at the end of GROW and turns busy. The
+spatial boundary port sits on the tile, on the neighbour or on neither, so
+root 0 also arrives over the link.
 
-* a scan only takes a vertex that is on its phase's list, and no vertex
-  grows twice or is skipped in a GROW step;
-* a scan never finds the output register occupied;
+A start state is the window after LOAD with every count at 0: a defect on
+either layer or both, the spatial edge of layer 0 erased or not, the
+boundary port placement, a final or an open window, and one of three weight
+sets. The sets give (spatial, time, boundary) as (1, 2, 3), (2, 3, 1) and
+(3, 1, 2), so every class takes every weight from 1 to 3 against different
+weights in the other classes. Three growth steps per window take g to 3,
+which reaches every weight of these sets. The saturation at 7 needs more
+steps, so a late window starts every count at 5, with every vertex busy and
+the boundary bits the rule gives, and its third step holds an odd vertex at
+7. Late windows are final, with no boundary port and weight 1 in every
+class. No LOAD gives such a store, since its edges have not yet been filled,
+but every check must hold from it all the same.
+
+One rule is one clock cycle. It holds the tables of the RTL:
+
+* the stage 0 priority (toggle, push up, push down, link message, scan);
+* the need that stage 0 passes on, which is the class weight less the
+  sender's g and never below 0, or the boundary weight less 1 for a GROW
+  scan;
+* the stage 1 read, update and write of one layer, where a ROOT message sets
+  the port's bit and turns busy when g reaches the need on an edge that is
+  not yet full, and compares roots when the edge is full or g reaches the
+  need;
+* GROW raising g of a vertex with parity (held at 7), filling the spatial
+  boundary bit when the old g reaches the need and the open time boundary
+  when the new g reaches the time weight, and sending nothing;
+* the single output register shared by messages, pushes and the token, the
+  busy column loaded from parity by the ODD command, the GROW list of parity
+  without busy, and the search that alternates between the scan and the odd
+  probe.
+
+The only stalls are those of the RTL. A scan waits for a free output
+register, which includes the neighbour's acknowledge of the last message,
+and for the previous scan to leave stage 1. Activity is held for one cycle
+after a job leaves stage 1. A command follows two quiet cycles of the tile,
+the neighbour and the token return. The model checks that
+
+* a scan only takes a vertex that is on its phase's list and never finds
+  the output register occupied, and no vertex grows twice or is skipped in a
+  GROW step;
 * a cycle with no activity term set has no listed vertex and no job in the
-  pipeline;
-* after MERGE no vertex is busy, parity sits on roots only, both ends of a
-  full time edge share their root and ``cpl_odd`` is right;
-* after ODD the odd flag has crossed every full time edge;
-* no message arrives outside its phase and no root rises.
+  pipeline, and a command always finds the tile quiet;
+* no full bit at either end of the spatial edge, on the time edge or on a
+  boundary is set before the edge rule holds, and no full bit is cleared;
+* no write lowers g or raises a root;
+* after a quiet MERGE no vertex is busy, both ends of the spatial edge hold
+  the same full bit, every full bit equals the edge rule, every root of the
+  tile and of the neighbour is the minimum ID of its component (0 when the
+  component holds a full boundary bit), parity sits on roots only and
+  ``cpl_odd`` is right;
+* after a quiet ODD the odd flag has crossed every full time and spatial
+  edge;
+* after a quiet GROW every odd vertex has grown by one or stayed at 7, every
+  other count is unchanged, no spatial or time full bit has changed, the
+  boundary bits follow the edge rule and only roots keep their parity;
+* no message arrives outside its phase and GROW sends nothing;
+* no state is stuck (rumur's deadlock check), and from every state the
+  window can still finish (a liveness property).
 
-It leaves out loads, READ and MARK accesses (each is one stage 1 job like
-the toggle), boundary edges, a second spatial port, IDs above 4 and a second
-token in flight. Six phases per window keep it at 830,150 states, about two
-minutes with two threads.
+.. csv-table::
+   :header: Run, States, Result, Time with two threads
 
-The pipeline model still has half bits and GROW messages. It has not been
-redone for the weighted word, so the weighted tile's pipeline (the read of
-the lower layer's UP bit by the layer above, and the add and compare beside
-the root compare) is checked by the tile testbench and the proofs only.
+   ``make model-murphi``, "1,354,443", no error, 530 s
+
+The search took 173 s and the liveness proof the rest. The time was taken
+while two long simulations kept the machine's eight cores busy, and the whole
+target, with its compiles and the release 1.0 model, took 11 minutes.
+
+The model leaves out loads and READ and MARK accesses (each is one stage 1
+job like the toggle), a second spatial port and the weights of the other
+diagonal class, the neighbour's own time edge and the rest of its tile,
+tokens raised by the neighbour's defects, a second token in flight,
+erasures on the boundary port and on layer 1, and the other 24 weight sets.
+The weighted protocol model covers every weight set on its graph. A
+neighbour root may call its cluster odd whatever the parity of our
+vertices, which allows more growth than an array would, never less.
+
+Where the architecture leaves the order open or states a rule the tile does
+not use, the model follows the RTL. Roots are compared when the edge is full
+or the rule has just made it full (the rule of the second weighted protocol
+run), MERGE sends ROOT with g on every neighbour port whether or not it is
+full, a toggle on a vertex that is no longer a root makes it busy, and the
+two boundaries of a GROW scan are tested as the RTL does, one against the
+old g and the need from stage 0, the other against the new g. No difference
+between the model and the RTL is known.
 
 Findings
 --------
@@ -171,8 +239,14 @@ are test bugs, never switches in the product.
    protocol, sender not counted as active, a phase ends with a message in flight
    protocol, receiver's acknowledge not counted as active, no error (the sender's term covers the message)
    pipeline, no one-cycle hold of activity after the last job, a quiet cycle with a listed vertex
-   pipeline, a GROW receiver always turns busy, a scan takes a vertex off its list
-   pipeline, scans allowed in back-to-back cycles, no error (the scan and the probe alternate anyway)
+   pipeline, spatial receiver of a newly full edge does not turn busy, ends of the spatial edge disagree after MERGE
+   pipeline, layer 1 does not turn busy on a newly full down edge, "no error in the search, liveness stopped unfinished (see below)"
+   pipeline, GROW scan fills the boundary port at the full weight instead of the weight less 1, boundary bit differs from the edge rule after GROW
+   pipeline, stage 0 leaves the sender's g out of the need on the link, spatial bit differs from the edge rule
+   pipeline, roots compared over every port whether or not the edge is full, root is not the component minimum
+   pipeline, scan ignores pending pushes in its output check, "no error in 460,000 states, stopped (stage 0 never picks a scan while a push waits)"
+   pipeline, scan ignores the neighbour's acknowledge in its output check, ends of the spatial edge disagree after MERGE
+   pipeline, GROW holds g at 6 instead of 7, odd vertex did not grow by one (found in a late window after about a million states)
 
 Each failing case of the weighted model becomes a directed tile test with
 its weights, defects, message order and expected words. The weighted cases
@@ -182,22 +256,31 @@ no root compare across an edge that is not full, a boundary bit set at g
 equal to the weight, the sum of both counts, and an equal root that must not
 wake the receiver.
 
-The two failing cases of release 1.0 are directed tests of the tile testbench. The GROW
-receiver case is "odd time chain": vertex (0, 2) grows first and pushes GROW
-over its full time edge to (1, 2), which is odd and has not grown yet. The
-activity hold case is the testbench's rule that once every tile is quiet in
-a phase, nothing may become active again.
+The pipeline model passes the copy in which layer 1 ignores a newly full
+down edge because its graph has no cycle of full edges. When the down edge
+fills, the two layers always hold different roots, so the root compare
+wakes layer 1 and its answer sets the time bit. A cycle through the
+neighbour's own time edge could give both layers the same root. The copy of
+the weighted protocol model with the same change fails, as the table shows. The failing cases of
+the pipeline model have not been turned into directed tile tests.
+
+The two failing cases of the release 1.0 pipeline model are directed tests
+of the tile testbench. The GROW receiver case is "odd time chain": vertex
+(0, 2) grows first and pushes GROW over its full time edge to (1, 2), which
+is odd and has not grown yet. The activity hold case is the testbench's rule
+that once every tile is quiet in a phase, nothing may become active again.
 
 Decisions
 ---------
 
 GROW keeps its list in the tile's columns (parity without busy) rather than
-in a sweep pointer, which saves the pointer and its layer mask. That only
-works if a GROW receiver that is itself odd and has not grown yet stays off
-the busy column, so a receiver sets busy only when its parity is clear, and
-every vertex that grows sets busy, so the next MERGE starts from all odd
-vertices and all receivers. Both models fail on the simpler rule in which
-every receiver turns busy, and pass on the rule as built.
+in a sweep pointer, which saves the pointer and its layer mask. Every vertex
+that grows sets busy, so it leaves the list and the next MERGE starts from
+all odd vertices. In release 1.0 this also needed a GROW receiver that was
+itself odd and had not grown yet to stay off the busy column, and both
+release 1.0 models failed on the simpler rule in which every receiver turns
+busy. The weighted tile sends nothing in GROW, so the question no longer
+arises.
 
 Activity is held for one cycle after a job leaves stage 1, because the
 search alternates between the scan and the probe and may not see the busy
@@ -214,7 +297,9 @@ root with the first push. The model passes with either rule.
 
 The weighted model's graph is a path, so it has no cycle of full edges, no
 second spatial port, no spatial edge in layer 1, and IDs in three of
-the six orders. Its growth counts stay at 3 or less.
+the six orders. Its growth counts stay at 3 or less. The pipeline model has
+a spatial edge in both layers but its graph is also a path, its IDs come in
+one order, and it has three of the 27 weight sets.
 
 Writing the models needed a few choices that the architecture leaves open. The
 window manager waits for global quiet and nothing more, the neighbour sends

@@ -26,8 +26,8 @@ $(addprefix $(MURPHI_BUILD)/,$(MURPHI_ALL)): $(MURPHI_BUILD)/%: $(MURPHI_BUILD)/
 	$(MURPHI_CC) -O2 -mcx16 -o $@ $< -lpthread
 
 # A model fails on a found error, a missing result line or a run past its
-# time limit. The weighted model also proves a liveness property after the
-# search, which takes about three times as long as the search itself.
+# time limit. The weighted models and the pipeline also prove a liveness
+# property after the search, which takes longer than the search itself.
 murphi_run = \
 	for m in $(1); do \
 	    echo "murphi $$m"; \
@@ -41,6 +41,7 @@ murphi_run = \
 .PHONY: model model-murphi model-weights
 model: model-murphi model-weights
 model-murphi: $(addprefix $(MURPHI_BUILD)/,$(MURPHI_MODELS))
-	@$(call murphi_run,$(MURPHI_MODELS),300)
+	@$(call murphi_run,tile_protocol,300)
+	@$(call murphi_run,tile_pipeline,900)
 model-weights: $(addprefix $(MURPHI_BUILD)/,$(MURPHI_WEIGHT_MODELS))
 	@$(call murphi_run,$(MURPHI_WEIGHT_MODELS),900)
