@@ -288,3 +288,38 @@ test-top-weights-random: $(WEIGHTS_RANDOM_TESTS)
 
 HARNESS_TESTS += $(WEIGHTS_TESTS) $(WEIGHTS_RANDOM_TESTS)
 TEST_TARGETS += $(WEIGHTS_TESTS) $(WEIGHTS_RANDOM_TESTS)
+
+# More weighted cases on the small builds: one class at weight 1 and the
+# others at 7 on clusters at both boundaries and across the commit line,
+# every weight 1 and 7 with erasure, and CONFIG and WEIGHTS in every order
+# around packets and first beats, and weights-only sets behind a held output
+# until EPOCH_FULL and overflow. The generated mixed cases change weights
+# and basis inside runs at every write timing the harness offers, on one
+# stream and on two, and the distance-3 build, whose trees are one level
+# deep, gets one of its own.
+WEIGHTS_MORE_TESTS := test-top-weights-boundary-extremes test-top-weights-extremes-erasure \
+                      test-top-weights-write-order test-top-weights-overflow \
+                      test-top-d5-weights-mixed test-top-d3-weights
+.PHONY: $(WEIGHTS_MORE_TESTS)
+
+test-top-weights-boundary-extremes: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_boundary_extremes,$(HARNESS_D5_SPACING))
+
+test-top-weights-extremes-erasure: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_extremes_erasure,$(HARNESS_D5_SPACING))
+
+test-top-weights-write-order: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_write_order,$(HARNESS_D5_SPACING))
+
+test-top-weights-overflow: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_overflow,$(HARNESS_D5_SPACING))
+
+test-top-d5-weights-mixed: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,weights_mixed_03 weights_mixed_05 weights_streams_03 \
+	  weights_streams_05,$(HARNESS_D5_SPACING))
+
+test-top-d3-weights: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,weights_d3_03,$(HARNESS_D5_SPACING))
+
+HARNESS_TESTS += $(WEIGHTS_MORE_TESTS)
+TEST_TARGETS += $(WEIGHTS_MORE_TESTS)

@@ -10,25 +10,75 @@ DISTANCES = tuple(range(3, 18, 2))
 # Distances the harness build of distance 5 and W = 10 holds
 SMALL = (3, 5)
 MODES = ((0, 0), (0, 1), (1, 0), (1, 1))  # (code-capacity, erasure)
+ROUND_PERIOD = 575  # the round spacing of the small-build targets
+# Error rates of the small distances. The large ones keep the normal
+# measurement rates, and the heavy set makes clusters that reach both
+# boundaries and cross the commit line.
+DATA = {"normal": (0.01, 0.02, 0.04), "heavy": (0.04, 0.06, 0.08)}
+MEAS = {"normal": (0.005, 0.01, 0.02), "heavy": (0.02, 0.04, 0.06)}
 
 
-def random_weights(rng):
+def random_weights(rng, extremes=False):
     word = 0
     for field in range(8):
-        word |= rng.randint(1, 7) << (4 * field)
+        word |= (rng.choice((1, 7)) if extremes else rng.randint(1, 7)) << (4 * field)
     return word
 
 
 class Case:
-    def __init__(self, rng, distance, arguments):
+    def __init__(self, rng, distance, arguments, options):
         self.rng = rng
         self.distance = distance
         self.arguments = arguments
+        self.options = options
         self.small = distance in SMALL
+        self.streams = ",".join(str(s) for s in range(options.streams))
         self.lines = []
 
     def emit(self, text):
         self.lines.append(text)
+
+    def weights(self):
+        return random_weights(self.rng, self.options.weights == "extremes")
+
+    def window(self):
+        windows = [w for w in (2, 4, 6, 8, 10) if w <= self.options.max_window]
+        return self.rng.choice(windows)
+
+    # One change inside a run, through the epoch rule: new weights, sometimes
+    # with a new basis, written before or after the CONFIG write, at once, at
+    # a first beat or inside a packet
+    def mixed_change(self, basis):
+        rng = self.rng
+        fields = ""
+        if rng.random() < 0.4:
+            basis = rng.choice([b for b in ("x", "z", "both") if b != basis])
+            fields = f" basis={basis}"
+        order = rng.choice(("weights_first", "config_first", "weights_aligned", "config_aligned",
+                            "weights_only"))
+        at = rng.choice(("first_beat", "inside"))
+        if order == "weights_first":
+            self.emit(f"weights value=0x{self.weights():08x}")
+            self.emit(f"config{fields}")
+        elif order == "config_first":
+            # The packets open the CONFIG set with the weights staged before it
+            self.emit(f"config{fields}")
+            self.emit(f"weights value=0x{self.weights():08x}")
+        elif order == "weights_aligned":
+            self.emit(f"weights value=0x{self.weights():08x} at={at}")
+            self.open_run(1)
+            self.emit(f"config{fields}")
+            return basis, 1
+        elif order == "config_aligned":
+            self.emit(f"weights value=0x{self.weights():08x}")
+            self.emit(f"config{fields} at={at}")
+            self.open_run(1)
+            self.emit("check_config")
+            return basis, 1
+        else:
+            # Staged only, so no window sees these weights
+            self.emit(f"weights value=0x{self.weights():08x}")
+        return basis, 0
 
     def segments(self):
         # Small codes run every noise model and erasure setting, large ones
@@ -62,44 +112,94 @@ class Case:
 
         for (codecap, erasure), basis in self.segments():
             if self.small:
-                window = rng.choice((2, 4, 6, 8, 10))
+                window = self.window()
                 rounds = rng.randint(window + 4, window + 16)
-                data = rng.choice((0.01, 0.02, 0.04))
+                data = rng.choice(DATA[self.options.noise])
             else:
                 window = rng.choice((2, 4))
                 rounds = rng.randint(window + 2, window + 4)
                 data = rng.choice((0.005, 0.01, 0.02))
-            meas = 0.0 if codecap else rng.choice((0.005, 0.01, 0.02))
+            meas_rates = MEAS[self.options.noise] if self.small else MEAS["normal"]
+            meas = 0.0 if codecap else rng.choice(meas_rates)
             erase = rng.choice((0.02, 0.04)) if erasure else 0.0
             self.emit(f"noise data={data} meas={meas} erase={erase}")
-            self.emit(f"weights value=0x{random_weights(rng):08x}")
+            self.emit(f"weights value=0x{self.weights():08x}")
+            streams = f" streams={self.options.streams}" if self.options.streams > 1 else ""
             self.emit(f"config dist={d} win={window} basis={basis} codecap={codecap} "
-                      f"erasure={erasure} logical={int(rng.random() < 0.15)}")
+                      f"erasure={erasure} logical={int(rng.random() < 0.15)}{streams}")
 
             # Sometimes new weights in the middle of the run, through the epoch rule
-            if rng.random() < 0.5 and rounds > 3:
+            if self.options.changes == "mixed":
+                self.mixed_run(basis, rounds)
+            elif rng.random() < 0.5 and rounds > 3:
                 first = rng.randint(1, rounds - 2)
-                self.emit(f"run streams=0 rounds={first} final=0")
-                self.emit(f"weights value=0x{random_weights(rng):08x}")
+                self.emit(f"run streams={self.streams} rounds={first} final=0")
+                self.emit(f"weights value=0x{self.weights():08x}")
                 self.emit("config")
-                self.emit(f"run streams=0 rounds={rounds - first} final=1")
+                self.emit(f"run streams={self.streams} rounds={rounds - first} final=1")
             else:
-                self.emit(f"run streams=0 rounds={rounds} final=1")
+                self.emit(f"run streams={self.streams} rounds={rounds} final=1")
             self.emit("check")
         return "\n".join(self.lines) + "\n"
+
+    # Rounds of a run that goes on. A run step spaces its own rounds only, so
+    # the idle step keeps the next step's first round one period away, or the
+    # 16 round slots of the small builds overflow.
+    def open_run(self, rounds):
+        self.emit(f"run streams={self.streams} rounds={rounds} final=0")
+        self.emit(f"idle cycles={ROUND_PERIOD}")
+
+    # Up to three changes in one run, each after at least one round
+    def mixed_run(self, basis, rounds):
+        rng = self.rng
+        left = rounds
+        for _ in range(rng.randint(0, 3)):
+            if left < 4:
+                break
+            first = rng.randint(1, left - 3)
+            self.open_run(first)
+            basis, used = self.mixed_change(basis)
+            left -= first + used
+        self.emit(f"run streams={self.streams} rounds={left} final=1")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1, help="seed of the whole set")
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "cases"))
+    parser.add_argument("--distances", default=",".join(str(d) for d in DISTANCES),
+                        help="comma-separated distances to write")
+    parser.add_argument("--weights", choices=("random", "extremes"), default="random",
+                        help="every weight from 1 to 7, or each one 1 or 7")
+    parser.add_argument("--changes", choices=("weights", "mixed"), default="weights",
+                        help="one weights change in some runs, or up to three changes of "
+                        "weights and basis in any order and timing")
+    parser.add_argument("--noise", choices=("normal", "heavy"), default="normal",
+                        help="error rates of the small distances")
+    parser.add_argument("--max-window", type=int, default=10,
+                        help="largest W of the small distances (6 for the distance-3 build)")
+    parser.add_argument("--streams", type=int, choices=(1, 2), default=1,
+                        help="streams of the small distances, served round robin")
+    parser.add_argument("--prefix", default="weights_random", help="case file name before _DD")
     options = parser.parse_args()
 
+    # Only options away from their defaults go into the first line
     arguments = f"--seed {options.seed}"
-    for distance in DISTANCES:
+    for name, default in (("distances", parser.get_default("distances")), ("weights", "random"),
+                          ("changes", "weights"), ("noise", "normal"), ("max_window", 10),
+                          ("streams", 1), ("prefix", "weights_random")):
+        value = getattr(options, name)
+        if value != default:
+            arguments += f" --{name.replace('_', '-')} {value}"
+    distances = [int(d) for d in options.distances.split(",")]
+    for distance in distances:
+        if distance not in DISTANCES:
+            parser.error(f"distance {distance} is not one of {DISTANCES}")
+        if options.streams > 1 and distance > 9:
+            parser.error("more than one stream needs distances of 9 and below")
         rng = random.Random(options.seed * 100003 + distance)
-        text = Case(rng, distance, arguments).write()
-        path = os.path.join(options.out, f"weights_random_{distance:02d}.txt")
+        text = Case(rng, distance, arguments, options).write()
+        path = os.path.join(options.out, f"{options.prefix}_{distance:02d}.txt")
         with open(path, "w") as handle:
             handle.write(text)
         print(path)
