@@ -122,6 +122,30 @@ The weighted rate is below the unweighted one at both distances with the
 intervals are wide. Distance 5 took 35 seconds and distance 9 about an hour
 with two threads on the shared machine.
 
+``make target-accuracy-weights-rtl`` sends the first of these shots through
+the block, in the same blocks and order. Each chunk of 10 shots is sent with
+every weight 2 and then again with 0x74777477, which is written to WEIGHTS
+and taken in by a CONFIG write once every record of the chunk before has
+left. Every record is compared with the model bit for bit, the true error of
+every shot must leave no residual syndrome, and the model counts the
+failures of each setting. The step stops at the first difference, so a run
+that passes has none. The run below used the optimised full-size build with
+the design RTL of commit 28651c9 and 33 minutes per distance
+(``ACCURACY_WEIGHTS_MINUTES=33``), on a machine whose other jobs left it a
+small share of two cores (17 cycles a second at d = 9).
+
+.. csv-table::
+   :header: Distance, Shots per setting, Records compared, Differences, Failures with every weight 2, Failures with 0x74777477
+
+   9, 20, 800, 0, 0, 0
+   5, 100, "2,400", 0, 0, 0
+
+So few shots say nothing about the rates. At the model's unweighted rates
+they hold about 0.0005 expected failures at d = 9 and 0.08 at d = 5. The
+run shows only that the block decodes them as the model does under both
+weight settings. The model's counts equal those of ``kuf_model_run weights``
+over the same first shots. The rates come from ``make accuracy-weights``.
+
 Decode-cost estimate
 --------------------
 

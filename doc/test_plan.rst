@@ -597,6 +597,7 @@ runs take far longer than a CI test and stay outside CI.
    target-latency-d17-w4, target_d17_w4.txt, "the run of target-latency-d17 (d = 17, 2,000 rounds, p = 0.1%, both bases, one stream) with every weight 4"
    target-latency-d17-w7, target_d17_w7.txt, "the same with every weight 7"
    target-accuracy-rtl, accuracy_rtl.txt, "the shots of ``make accuracy`` (p = 0.5%, seed 1) at d = 9 and then d = 5 through the block, as many as ``ACCURACY_MINUTES`` (30 by default) allow per distance"
+   target-accuracy-weights-rtl, accuracy_weights_rtl.txt, "the shots of ``make accuracy-weights`` (data errors 0.2%, measurement errors 2%, seed 1, blocks of 500) at d = 9 and then d = 5, each chunk of 10 shots sent with every weight 2 and again with the derived weights 0x74777477, as many as ``ACCURACY_WEIGHTS_MINUTES`` (40 by default) allow per distance; the model's failures are counted for each setting"
 
 The requirements state targets 1 and 2 for equal weights. The two weighted
 runs are measured and reported against the same limits, no round dropped

@@ -65,6 +65,9 @@ class CaseRunner {
   void check_worst_decode();
   void report_breakdown(uint64_t target) const;
   void step_accuracy(const Step& step);
+  void step_accuracy_weights(const Step& step);
+  void select_weights(uint32_t word);
+  int send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
   void step_bad_packet(const Step& step);
   void step_bad_config(const Step& step);
   void step_irq();
@@ -820,6 +823,10 @@ void CaseRunner::report_breakdown(uint64_t target) const {
 
 // Shots of d noisy rounds and a perfect final round, as many as the budget allows
 void CaseRunner::step_accuracy(const Step& step) {
+  if (step.args.count("weights")) {
+    step_accuracy_weights(step);
+    return;
+  }
   tb_->wait_input_idle();
   const kuf::Config config = tb_->model().next_packet_config();
   const int d = config.distance;
@@ -876,6 +883,174 @@ void CaseRunner::step_accuracy(const Step& step) {
   std::printf("  accuracy shots at d %d, p %.4f, seed %llu: %ld of %ld ran on the RTL%s, %.0f s\n",
               d, p, static_cast<unsigned long long>(seed), shot, shots,
               shot < shots ? " (stopped by the time budget)" : "", elapsed());
+}
+
+// A whole set with new weights and the running format, once every record has left
+void CaseRunner::select_weights(uint32_t word) {
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  tb_->write(KUF_REG_WEIGHTS, word);
+  tb_->read(KUF_REG_WEIGHTS);
+  tb_->write(KUF_REG_CONFIG, tb::config_word(tb_->model().written()));
+  tb_->verify_config();
+  expect(tb_->last_config_result() == kuf::WriteResult::Accepted,
+         std::string("CONFIG write for new weights: ") +
+             kuf::write_result_name(tb_->last_config_result()));
+  const kuf::WeightTable want = kuf::weights_of_word(word);
+  expect(tb_->model().next_packet_config().weights == want,
+         "the next packet does not carry the weights just written");
+}
+
+// One shot of d noisy rounds and a perfect final round, sent once at most
+// backlog records of earlier shots are left. Returns the model's logical
+// failures (bit 0 X, bit 1 Z), read once the final round is pushed, since
+// the next shot's final window clears them.
+int CaseRunner::send_shot(kuf::NoisyStream& source, int distance, size_t backlog) {
+  const uint64_t wait_start = tb_->cycle();
+  while (tb_->model().pending_records(0) > backlog) {
+    tb_->tick();
+    expect(tb_->cycle() - wait_start < drain_limit_, "records of earlier shots do not leave");
+  }
+  source.reset();
+  uint32_t first_seq = 0;
+  for (int r = 0; r <= distance; ++r) {
+    const kuf::RoundInput round = source.round(r == distance);
+    if (r == 0) first_seq = tb_->expected_seq(0);
+    send_round(0, r == distance, false, false, &round);
+  }
+  Harness::RunCheck check;
+  check.stream = 0;
+  check.first_seq = first_seq;
+  check.final_seq = first_seq + static_cast<uint32_t>(distance);
+  check.distance = distance;
+  check.x_errors = source.x_errors();
+  check.z_errors = source.z_errors();
+  check.check_x = true;
+  check.check_z = true;
+  tb_->expect_run(check);
+
+  tb_->wait_input_idle();
+  const kuf::Model& model = tb_->model();
+  const bool bad_x = model.observable(0, kuf::Basis::X) != source.logical(kuf::Basis::X);
+  const bool bad_z = model.observable(0, kuf::Basis::Z) != source.logical(kuf::Basis::Z);
+  return (bad_x ? 1 : 0) | (bad_z ? 2 : 0);
+}
+
+// The shots of the model's weighted accuracy run: data and measurement
+// errors apart, blocks of shots each seeded as the model seeds them, and
+// every chunk of a block sent once under each weight setting, so that all
+// settings see the same shots when the budget runs out.
+void CaseRunner::step_accuracy_weights(const Step& step) {
+  tb_->wait_input_idle();
+  const kuf::Config config = tb_->model().next_packet_config();
+  const int d = config.distance;
+  expect(config.window == 2 * d && config.basis == kuf::Basis::Both && !config.code_capacity &&
+             !config.erasure && config.streams == 1 && !config.logical_output,
+         "the accuracy shots need W = 2d, basis both, mask records, phenomenological, one stream");
+  const long data_ppm = number(step, "data_ppm", 2000);
+  const long measurement_ppm = number(step, "meas_ppm", 20000);
+  expect(data_ppm >= 1 && data_ppm <= 499999 && measurement_ppm >= 1 && measurement_ppm <= 499999,
+         "an error probability must be 1 to 499,999 ppm");
+  const std::array<long, kuf::kClasses> ppm = {data_ppm, data_ppm, measurement_ppm, data_ppm};
+  const kuf::ClassWeights derived = kuf::weights_from_ppm(ppm);
+  const kuf::NoiseRates rates = kuf::NoiseRates::from_ppm({ppm, ppm});
+
+  // Weight settings: a WEIGHTS word, or derived for the model's formula
+  std::vector<uint32_t> settings;
+  std::istringstream items(arg(step, "weights", ""));
+  std::string item;
+  while (std::getline(items, item, ',')) {
+    const uint32_t word = item == "derived"
+                              ? kuf::weights_word({derived, derived})
+                              : static_cast<uint32_t>(std::stoul(item, nullptr, 0));
+    const kuf::WeightTable table = kuf::weights_of_word(word);
+    expect(kuf::check_weights(table[0]).empty() && kuf::check_weights(table[1]).empty(),
+           "weights " + item + " holds a weight outside 1 to 7");
+    settings.push_back(word);
+  }
+  expect(!settings.empty(), "weights= needs at least one setting");
+
+  const long shots = number(step, "shots", 4000000);
+  const long block = number(step, "block", 500);
+  const long chunk = number(step, "chunk", 20);
+  const uint64_t seed = static_cast<uint64_t>(number(step, "seed", 1));
+  const double minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
+  const long progress = number(step, "progress", 0);
+  expect(shots > 0 && block > 0 && chunk > 0, "shots, block and chunk must be positive");
+
+  // The stream's round slots (the smallest power of two holding W + 6 rounds
+  // of the build) hold the shot being sent and the shots whose records have
+  // not all left. A full-size build takes two such shots, as the release step.
+  const kuf::BuildSize build = tb::build_size();
+  int slots = 1;
+  while (slots < build.max_window + 6) slots *= 2;
+  const long ahead = std::min<long>(2, slots / (d + 1) - 1);
+  expect(ahead >= 1, "the build's round slots do not hold two shots at this distance");
+  const size_t records_per_shot = static_cast<size_t>(2 * (d + 1));
+  const size_t backlog = static_cast<size_t>(ahead) * records_per_shot;
+
+  const auto wall_start = std::chrono::steady_clock::now();
+  auto elapsed = [&]() {
+    return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+  };
+  std::printf("  weighted accuracy shots at d %d: data errors %ld ppm, measurement errors %ld ppm, "
+              "seed %llu, blocks of %ld, chunks of %ld, %ld shots in flight\n",
+              d, data_ppm, measurement_ppm, static_cast<unsigned long long>(seed), block, chunk,
+              ahead + 1);
+  std::fflush(stdout);
+
+  struct Tally {
+    long fail_x = 0;
+    long fail_z = 0;
+    long fail = 0;
+  };
+  std::vector<Tally> tallies(settings.size());
+  long in_every = 0;
+  const uint64_t records_before = tb_->records_checked;
+  kuf::NoisyStream source(d, rates, 0);
+  long shot = 0;
+  long next_report = progress;
+  while (shot < shots && elapsed() < 60.0 * minutes) {
+    const long block_index = shot / block;
+    if (shot % block == 0) {
+      source = kuf::NoisyStream(d, rates, seed * 1000003ULL + static_cast<uint64_t>(d) * 7919ULL +
+                                              static_cast<uint64_t>(block_index) * 104729ULL);
+    }
+    const long count = std::min({chunk, shots - shot, (block_index + 1) * block - shot});
+    const kuf::NoisyStream chunk_start = source;
+    std::vector<int> failed_every(static_cast<size_t>(count), 1);
+    for (size_t s = 0; s < settings.size(); ++s) {
+      source = chunk_start;
+      select_weights(settings[s]);
+      for (long n = 0; n < count; ++n) {
+        const int failed = send_shot(source, d, backlog);
+        tallies[s].fail_x += failed & 1;
+        tallies[s].fail_z += (failed >> 1) & 1;
+        tallies[s].fail += failed ? 1 : 0;
+        failed_every[static_cast<size_t>(n)] &= failed ? 1 : 0;
+      }
+    }
+    for (int failed : failed_every) in_every += failed;
+    shot += count;
+    if (progress > 0 && shot >= next_report) {
+      next_report += progress;
+      std::printf("  d %d: %ld shots under each setting, %llu records checked, cycle %llu, %.0f s\n",
+                  d, shot, static_cast<unsigned long long>(tb_->records_checked),
+                  static_cast<unsigned long long>(tb_->cycle()), elapsed());
+      std::fflush(stdout);
+    }
+  }
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  std::printf("  weighted accuracy shots at d %d: %ld of %ld ran on the RTL under each of %zu "
+              "settings%s, %llu records checked, %.0f s\n",
+              d, shot, shots, settings.size(), shot < shots ? " (stopped by the time budget)" : "",
+              static_cast<unsigned long long>(tb_->records_checked - records_before), elapsed());
+  for (size_t s = 0; s < settings.size(); ++s) {
+    std::printf("    weights 0x%08x: model failures X %ld, Z %ld, either %ld\n", settings[s],
+                tallies[s].fail_x, tallies[s].fail_z, tallies[s].fail);
+  }
+  std::printf("    shots failing under every setting: %ld\n", in_every);
 }
 
 CaseRunner::CounterBase CaseRunner::model_totals() const {

@@ -204,6 +204,14 @@ target-latency-d17-w7: $(HARNESS_FAST_BIN)
 target-accuracy-rtl: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/accuracy_rtl.txt +minutes=$(ACCURACY_MINUTES)
 
+# Shots of the weighted accuracy run, under every weight 2 and under the
+# derived weights, for ACCURACY_WEIGHTS_MINUTES at each distance
+ACCURACY_WEIGHTS_MINUTES ?= 40
+
+.PHONY: target-accuracy-weights-rtl
+target-accuracy-weights-rtl: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/accuracy_weights_rtl.txt +minutes=$(ACCURACY_WEIGHTS_MINUTES)
+
 TEST_TARGETS += $(HARNESS_TESTS)
 
 # Lint of the distance-5 and distance-3 builds
