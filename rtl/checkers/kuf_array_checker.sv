@@ -520,6 +520,71 @@ module kuf_array_checker #(
     end
   endgenerate
 
+  // Spatial edges found newly full in MERGE. A receiver sets its bit for a
+  // ROOT message while the far end's bit in the same layer is still clear, so
+  // it found the edge first. Both ends are read from inside the tiles.
+  localparam int WORD_W = `KUF_WORD_W;
+  localparam [1:0] SOURCE_MESSAGE = 2'd2;
+  logic [TILES*LINKS-1:0] edge_first;
+  logic [LINKS-1:0] port_first;
+
+  genvar first_row;
+  genvar first_slot;
+  genvar first_port;
+  generate
+    for (first_row = 0; first_row < ROWS; first_row++) begin : g_first_row
+      for (first_slot = 0; first_slot < SLOTS; first_slot++) begin : g_first_slot
+        localparam int TILE = first_row * SLOTS + first_slot;
+        localparam int EVEN = (first_row % 2 == 0) ? 1 : 0;
+        for (first_port = 0; first_port < LINKS; first_port++) begin : g_first_port
+          localparam int PEER_ROW = first_row - 1 + 2 * (first_port / 2);
+          localparam int PEER_SLOT = first_slot - 1 + EVEN + first_port % 2;
+          localparam int NEAR_BIT = `KUF_W_FULL_LSB + first_port;
+          localparam int FAR_BIT = `KUF_W_FULL_LSB + LINKS - 1 - first_port;
+
+          if (PEER_ROW >= 0 && PEER_ROW < ROWS && PEER_SLOT >= 0 && PEER_SLOT < SLOTS) begin : g_peer
+            wire s1_write = kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.s1_write;
+            wire [1:0] source = kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.r1_source_reg;
+            wire kind = kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.r1_kind_reg[0];
+            wire [2:0] from = kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.r1_port_reg;
+            wire [`KUF_LAYER_W-1:0] layer =
+                kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.r1_layer_reg;
+            wire [`KUF_WORD_W-1:0] word = kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.word;
+            wire [`KUF_WORD_W-1:0] write_word =
+                kuf_tile_array.g_row[first_row].g_slot[first_slot].u_tile.write_word;
+            wire [LAYERS*WORD_W-1:0] far_store =
+                kuf_tile_array.g_row[PEER_ROW].g_slot[PEER_SLOT].u_tile.store_flat;
+            wire far_full = int'(layer) < LAYERS && far_store[int'(layer)*WORD_W+FAR_BIT];
+
+            assign edge_first[TILE*LINKS+first_port] = s1_write && source == SOURCE_MESSAGE &&
+                kind == `KUF_KIND_ROOT && int'(from) == first_port && !word[NEAR_BIT] &&
+                write_word[NEAR_BIT] && !far_full;
+          end else begin : g_no_peer
+            assign edge_first[TILE*LINKS+first_port] = 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always_comb begin
+    port_first = '0;
+    for (int tile = 0; tile < TILES; tile++) port_first |= edge_first[tile*LINKS+:LINKS];
+  end
+
+  // A receiver on each port finds its edge newly full first
+  c_new_edge_nw :
+  cover property (@(posedge clk) disable iff (!rst_n) port_first[`KUF_PORT_NW]);
+
+  c_new_edge_ne :
+  cover property (@(posedge clk) disable iff (!rst_n) port_first[`KUF_PORT_NE]);
+
+  c_new_edge_sw :
+  cover property (@(posedge clk) disable iff (!rst_n) port_first[`KUF_PORT_SW]);
+
+  c_new_edge_se :
+  cover property (@(posedge clk) disable iff (!rst_n) port_first[`KUF_PORT_SE]);
+
   // Four-phase handshake at every tile port, boundary cells included. These
   // are the concurrent twins of the handshake proof of the formal harness.
   genvar endpoint;

@@ -15,6 +15,7 @@ module kuf_tile_checker #(
     input logic                          cmd_valid,
     input logic [        `KUF_CMD_W-1:0] cmd_code,
     input logic [      `KUF_LAYER_W-1:0] cfg_layers,
+    input logic [     `KUF_WEIGHT_W-1:0] time_weight,
     input logic [        `KUF_LINKS-1:0] lo_req,
     input logic                          tok_valid,
     input logic [         `KUF_ID_W-1:0] tok_root,
@@ -23,6 +24,7 @@ module kuf_tile_checker #(
     input logic [            LAYERS-1:0] layer_write,
     input logic                          r1_valid_reg,
     input logic [                   1:0] r1_source_reg,
+    input logic                          message_kind,
     input logic [      `KUF_LAYER_W-1:0] r1_layer_reg,
     input logic [                   2:0] r1_port_reg,
     input logic                          open_full_reg,
@@ -42,6 +44,14 @@ module kuf_tile_checker #(
   localparam UP_FULL = `KUF_W_FULL_LSB + `KUF_PORT_UP;
   localparam [1:0] SOURCE_MESSAGE = 2'd2;
   localparam [1:0] SOURCE_SCAN = 2'd3;
+  localparam WORD_W = `KUF_WORD_W;
+
+  // ROOT pushes between the layers of this tile
+  wire root_push = s1_write && r1_source_reg == SOURCE_MESSAGE && message_kind == `KUF_KIND_ROOT;
+  wire push_from_below = root_push && r1_port_reg == `KUF_PORT_DOWN;
+  wire push_from_above = root_push && r1_port_reg == `KUF_PORT_UP;
+  logic [LAYERS-1:0] upper_finds;
+  logic [LAYERS-1:0] lower_finds;
 
   // Root, growth and full monotonicity between loads, on the store itself. The previous values
   // are kept in local registers because the store may take stray writes in the
@@ -85,6 +95,32 @@ module kuf_tile_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           reset_done && !loaded_before |-> (full_before & ~full) == '0)
       else $error("tile: full bits of layer %0d went from %02x to %02x", layer, full_before, full);
+
+      // Time edge to the layer above, found newly full in MERGE. Its one bit
+      // is kept here, so a find by the upper layer is remembered until LOAD to
+      // tell it from a find by this layer on the upper layer's push.
+      if (layer + 1 < LAYERS) begin : g_time
+        wire [`KUF_GROWTH_W-1:0] above_growth =
+            store_flat[(layer+1)*WORD_W+GROWTH_LSB+:`KUF_GROWTH_W];
+        wire reached = {1'b0, growth} + {1'b0, above_growth} >= {1'b0, time_weight};
+        logic found_above;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n || load_write) begin
+            found_above <= 1'b0;
+          end else if (upper_finds[layer]) begin
+            found_above <= 1'b1;
+          end
+        end
+
+        assign upper_finds[layer] = push_from_below && int'(r1_layer_reg) == layer + 1 && reached &&
+            !full[`KUF_PORT_UP];
+        assign lower_finds[layer] = push_from_above && int'(r1_layer_reg) == layer && !found_above &&
+            !word[UP_FULL] && write_word[UP_FULL];
+      end else begin : g_top
+        assign upper_finds[layer] = 1'b0;
+        assign lower_finds[layer] = 1'b0;
+      end
     end
   endgenerate
 
@@ -214,6 +250,14 @@ module kuf_tile_checker #(
   c_token :
   cover property (@(posedge clk) disable iff (!rst_n) tok_valid && tok_ready);
 
+  // The lower layer's push makes the upper layer find the time edge newly full
+  c_new_time_edge_upper :
+  cover property (@(posedge clk) disable iff (!rst_n) |upper_finds);
+
+  // The upper layer's push makes the lower layer set the bit, unfound before
+  c_new_time_edge_lower :
+  cover property (@(posedge clk) disable iff (!rst_n) |lower_finds);
+
 endmodule
 
 bind kuf_tile kuf_tile_checker #(
@@ -229,6 +273,7 @@ bind kuf_tile kuf_tile_checker #(
     .cmd_valid        (cmd_valid),
     .cmd_code         (cmd_code),
     .cfg_layers       (cfg_layers),
+    .time_weight      (cfg_weights[`KUF_CLASS_TIME*`KUF_WEIGHT_W+:`KUF_WEIGHT_W]),
     .lo_req           (lo_req),
     .tok_valid        (tok_valid),
     .tok_root         (tok_root),
@@ -237,6 +282,7 @@ bind kuf_tile kuf_tile_checker #(
     .layer_write      (layer_write),
     .r1_valid_reg     (r1_valid_reg),
     .r1_source_reg    (r1_source_reg),
+    .message_kind     (r1_kind_reg[0]),
     .r1_layer_reg     (r1_layer_reg),
     .r1_port_reg      (r1_port_reg),
     .open_full_reg    (open_full_reg),
