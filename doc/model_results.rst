@@ -276,12 +276,10 @@ maximum above those of the RTL. The RTL's longest decode at weight 4 (976)
 is below every seed's, and the one at weight 7 (1,228) lies inside their
 range.
 
-With every weight 2 no target run has completed on the weighted RTL. The
-last complete run of ``make target-latency-d17`` was made on the RTL of
-commit 42583b1, before the weights (1,165 / 1,598 / 1,651, WORST_CYC 935).
-All four figures lie inside the range of the estimate's ten seeds (1,129 to
-1,209, 1,539 to 1,762, 1,588 to 1,803 and 886 to 1,110). That RTL sent
-fewer MERGE messages, so this is a weaker check.
+With every weight 2, ``make target-latency-d17`` on the weighted RTL (commit
+25fa971) gave 1,169 / 1,605 / 1,668 and WORST_CYC 949. All four figures lie
+inside the range of the estimate's ten seeds at every weight 2 (1,129 to
+1,209, 1,539 to 1,762, 1,588 to 1,803 and 886 to 1,110).
 
 Limits
 ------
