@@ -67,7 +67,8 @@ class CaseRunner {
   void step_accuracy(const Step& step);
   void step_accuracy_weights(const Step& step);
   void select_weights(uint32_t word);
-  int send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
+  void send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
+  int shot_failures(const kuf::NoisyStream& source);
   void step_bad_packet(const Step& step);
   void step_bad_config(const Step& step);
   void step_irq();
@@ -849,28 +850,7 @@ void CaseRunner::step_accuracy(const Step& step) {
   const size_t records_per_shot = static_cast<size_t>(2 * (d + 1));
   long shot = 0;
   for (; shot < shots && elapsed() < 60.0 * minutes; ++shot) {
-    const uint64_t wait_start = tb_->cycle();
-    while (tb_->model().pending_records(0) > 2 * records_per_shot) {
-      tb_->tick();
-      expect(tb_->cycle() - wait_start < drain_limit_, "records of earlier shots do not leave");
-    }
-    source.reset();
-    uint32_t first_seq = 0;
-    for (int r = 0; r <= d; ++r) {
-      const kuf::RoundInput round = source.round(r == d);
-      if (r == 0) first_seq = tb_->expected_seq(0);
-      send_round(0, r == d, false, false, &round);
-    }
-    Harness::RunCheck check;
-    check.stream = 0;
-    check.first_seq = first_seq;
-    check.final_seq = first_seq + static_cast<uint32_t>(d);
-    check.distance = d;
-    check.x_errors = source.x_errors();
-    check.z_errors = source.z_errors();
-    check.check_x = true;
-    check.check_z = true;
-    tb_->expect_run(check);
+    send_shot(source, d, 2 * records_per_shot);
     if (progress > 0 && (shot + 1) % progress == 0) {
       std::printf("  d %d: %ld shots sent, %llu records checked, cycle %llu, %.0f s\n", d,
                   shot + 1, static_cast<unsigned long long>(tb_->records_checked),
@@ -902,10 +882,8 @@ void CaseRunner::select_weights(uint32_t word) {
 }
 
 // One shot of d noisy rounds and a perfect final round, sent once at most
-// backlog records of earlier shots are left. Returns the model's logical
-// failures (bit 0 X, bit 1 Z), read once the final round is pushed, since
-// the next shot's final window clears them.
-int CaseRunner::send_shot(kuf::NoisyStream& source, int distance, size_t backlog) {
+// backlog records of earlier shots are left
+void CaseRunner::send_shot(kuf::NoisyStream& source, int distance, size_t backlog) {
   const uint64_t wait_start = tb_->cycle();
   while (tb_->model().pending_records(0) > backlog) {
     tb_->tick();
@@ -928,7 +906,11 @@ int CaseRunner::send_shot(kuf::NoisyStream& source, int distance, size_t backlog
   check.check_x = true;
   check.check_z = true;
   tb_->expect_run(check);
+}
 
+// The model's logical failures of the shot just sent (bit 0 X, bit 1 Z), read
+// once its final round is pushed, since the next shot's final window clears them
+int CaseRunner::shot_failures(const kuf::NoisyStream& source) {
   tb_->wait_input_idle();
   const kuf::Model& model = tb_->model();
   const bool bad_x = model.observable(0, kuf::Basis::X) != source.logical(kuf::Basis::X);
@@ -1023,7 +1005,8 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
       source = chunk_start;
       select_weights(settings[s]);
       for (long n = 0; n < count; ++n) {
-        const int failed = send_shot(source, d, backlog);
+        send_shot(source, d, backlog);
+        const int failed = shot_failures(source);
         tallies[s].fail_x += failed & 1;
         tallies[s].fail_z += (failed >> 1) & 1;
         tallies[s].fail += failed ? 1 : 0;
