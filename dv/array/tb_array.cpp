@@ -13,6 +13,7 @@
 
 #include "Vkuf_tile_array.h"
 #include "kuf_model.h"
+#include "kuf_window_spec.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -685,18 +686,6 @@ kuf::TileBits syndrome_of(const kuf::Geometry& geometry, const kuf::DataBits& er
     for (int t : geometry.tiles_of_position(p)) s.flip(t);
   }
   return s;
-}
-
-kuf::WindowSpec empty_window(int distance, int layers, int commit, bool final,
-                             bool code_capacity) {
-  kuf::WindowSpec spec;
-  spec.distance = distance;
-  spec.layers = layers;
-  spec.commit_layers = commit;
-  spec.final = final;
-  spec.code_capacity = code_capacity;
-  spec.defects.assign(layers, kuf::TileBits());
-  return spec;
 }
 
 kuf::WindowSpec random_window(std::mt19937_64& rng, int distance, int max_layers,

@@ -69,10 +69,10 @@ $(ARRAY_NO_PEEL_CHECKER): rtl/checkers/kuf_array_checker.sv
 	    { echo "nopeel checker: the PEEL rule was not found and removed"; rm -f $@; exit 1; }
 
 $(ARRAY_BUILD)/%/Vkuf_tile_array: $(ARRAY_BUILD)/%/libVkuf_tile_array.a $(ARRAY_MODEL) \
-    dv/model/kuf_model.h dv/array/tb_array.cpp
+    dv/model/kuf_model.h dv/common/kuf_window_spec.h dv/array/tb_array.cpp
 	$(CXX) $(CXXFLAGS_DV) -faligned-new -DVERILATOR=1 -DVM_COVERAGE=1 -DVM_SC=0 -DVM_TIMING=0 \
 	    -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 \
-	    -I$(@D) -I$(ARRAY_VROOT)/include -I$(ARRAY_VROOT)/include/vltstd -Idv/model \
+	    -I$(@D) -I$(ARRAY_VROOT)/include -I$(ARRAY_VROOT)/include/vltstd -Idv/model -Idv/common \
 	    -o $@ dv/array/tb_array.cpp $(ARRAY_MODEL) \
 	    $(@D)/libVkuf_tile_array.a $(@D)/libverilated.a -pthread -latomic
 

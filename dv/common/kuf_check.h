@@ -1,7 +1,10 @@
-// Failure check shared by the unit testbenches that count cycles
+// Failure check and seed argument shared by the unit testbenches that count cycles
 #pragma once
 
+#include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 
 // The testbench defines `cycle` and `failures`. Every failure is counted and
 // the first 20 are printed.
@@ -17,3 +20,12 @@
       }                                                                        \
     }                                                                          \
   } while (0)
+
+// Seed of a +seed=N argument, 1 without one
+inline uint32_t seed_argument(int argc, char** argv) {
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoul(argv[i] + 6, nullptr, 10);
+  }
+  return seed;
+}

@@ -1195,10 +1195,7 @@ std::vector<Scenario> scenarios(uint32_t seed) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoul(argv[i] + 6, nullptr, 10);
-  }
+  const uint32_t seed = seed_argument(argc, argv);
   int total_failures = 0;
   const std::vector<Scenario> list = scenarios(seed);
   for (const Scenario& sc : list) {

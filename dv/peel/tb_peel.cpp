@@ -24,6 +24,7 @@
 
 #include "Vkuf_peel.h"
 #include "kuf_model.h"
+#include "kuf_window_spec.h"
 
 #ifndef PEEL_ACC_LATENCY
 #error "PEEL_ACC_LATENCY must match the engine's ACC_LATENCY"
@@ -1091,13 +1092,7 @@ bool model_window(std::mt19937_64& rng, int index, Window* w, std::vector<Edge>*
 // Phenomenological noise at rate p: data errors flip the events of their
 // stabilizers in one layer, measurement errors those of one stabilizer in two
 kuf::WindowSpec noise_window(std::mt19937_64& rng, int d, int layers, int commit, double p) {
-  kuf::WindowSpec spec;
-  spec.distance = d;
-  spec.layers = layers;
-  spec.commit_layers = commit;
-  spec.final = false;
-  spec.code_capacity = false;
-  spec.defects.assign(layers, kuf::TileBits());
+  kuf::WindowSpec spec = empty_window(d, layers, commit, false, false);
   std::vector<std::vector<int>> tiles_of(d * d);
   for (int t = 0; t < kTiles; ++t) {
     if (!in_code(d, t)) continue;

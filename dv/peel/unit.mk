@@ -19,13 +19,13 @@ PEEL_SEEDS_array := 1 2 3
 PEEL_SEEDS_slow := 4 5
 
 define PEEL_BUILD_RULE
-$(PEEL_BUILD)/$(1)/Vkuf_peel: $(PEEL_RTL) rtl/kuf_peel.f $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL) rtl/include/kuf_defs.vh rtl/include/kuf_sizes.vh dv/model/kuf_model.h
+$(PEEL_BUILD)/$(1)/Vkuf_peel: $(PEEL_RTL) rtl/kuf_peel.f $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL) rtl/include/kuf_defs.vh rtl/include/kuf_sizes.vh dv/model/kuf_model.h dv/common/kuf_window_spec.h
 	@mkdir -p $(PEEL_BUILD)/$(1)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	    -Irtl/include --top-module kuf_peel -Mdir $(PEEL_BUILD)/$(1) \
 	    -GACC_LATENCY=$(word 1,$(PEEL_PARAMS_$(1))) -GMIN_DEPTH=$(word 2,$(PEEL_PARAMS_$(1))) \
 	    -GCREDITS=$(word 3,$(PEEL_PARAMS_$(1))) \
-	    -CFLAGS "$(CXXFLAGS_DV) -I$(ROOT)/dv/model -DPEEL_ACC_LATENCY=$(word 1,$(PEEL_PARAMS_$(1))) -DPEEL_MIN_DEPTH=$(word 2,$(PEEL_PARAMS_$(1)))" \
+	    -CFLAGS "$(CXXFLAGS_DV) -I$(ROOT)/dv/model -I$(ROOT)/dv/common -DPEEL_ACC_LATENCY=$(word 1,$(PEEL_PARAMS_$(1))) -DPEEL_MIN_DEPTH=$(word 2,$(PEEL_PARAMS_$(1)))" \
 	    -o Vkuf_peel $(PEEL_RTL) $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL)
 endef
 $(foreach variant,$(PEEL_VARIANTS),$(eval $(call PEEL_BUILD_RULE,$(variant))))
@@ -50,7 +50,7 @@ peel-coverage:
 	$(VERILATOR) --cc --exe --build -j 2 --assert --coverage-line \
 	    -Irtl/include --top-module kuf_peel -Mdir $(PEEL_BUILD)/coverage \
 	    -GACC_LATENCY=10 -GMIN_DEPTH=4 -GCREDITS=2 \
-	    -CFLAGS "$(CXXFLAGS_DV) -I$(ROOT)/dv/model -DPEEL_ACC_LATENCY=10 -DPEEL_MIN_DEPTH=4" \
+	    -CFLAGS "$(CXXFLAGS_DV) -I$(ROOT)/dv/model -I$(ROOT)/dv/common -DPEEL_ACC_LATENCY=10 -DPEEL_MIN_DEPTH=4" \
 	    -o Vkuf_peel $(PEEL_RTL) $(ROOT)/dv/peel/tb_peel.cpp $(PEEL_MODEL)
 	cd $(PEEL_BUILD)/coverage && ./Vkuf_peel +seed=5 && \
 	    verilator_coverage --annotate annotated --annotate-min 1 coverage.dat

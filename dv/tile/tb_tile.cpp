@@ -5,10 +5,12 @@
 #include "verilated_cov.h"
 #endif
 
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <memory>
 #include <random>
 #include <string>
 #include <utility>
@@ -45,6 +47,10 @@ enum AccOp { kRead = 0, kMark = 1, kReadMark = 2, kToggle = 3 };
 enum WeightClass { kClassNwse = 0, kClassNesw = 1, kClassTime = 2, kClassBoundary = 3 };
 constexpr int kBusyBit = 23;
 constexpr int kParityBit = 22;
+
+using Weights = std::array<int, 4>;
+constexpr Weights kUnit = {2, 2, 2, 2};
+constexpr Weights kSevens = {7, 7, 7, 7};
 
 int failures = 0;
 #define CHECK(cond, ...)                      \
@@ -309,8 +315,7 @@ class Bench {
 
   void configure(int d, int layers, int commit, bool final_window, bool time_edges,
                  const int* weights = nullptr) {
-    static const int unit[4] = {2, 2, 2, 2};
-    if (!weights) weights = unit;
+    if (!weights) weights = kUnit.data();
     int packed = 0;
     for (int c = 0; c < 4; ++c) {
       model.weight[c] = weights[c];
@@ -615,7 +620,18 @@ void expect_word(Bench& bench, int l, int t, int root, int growth, int full, int
         "%s: layer %d tile %d word %06x expected %06x", name, l, t, r.word, expect);
 }
 
-std::vector<int> blank(int layers) { return std::vector<int>(layers * kTiles, 0); }
+using Places = std::vector<std::pair<int, int>>;  // layer, tile
+using Erased = std::vector<std::array<int, 3>>;  // layer, tile, port mask
+
+// Configure the grid, then load the defects and erased ports of a hand-worked case
+void load_case(Bench& bench, int d, int layers, int commit, bool final_window, bool time_edges,
+               const Places& defects, const Erased& erased = {}, const Weights& weights = kUnit) {
+  bench.configure(d, layers, commit, final_window, time_edges, weights.data());
+  std::vector<int> defect_bits(layers * kTiles, 0), erasure_bits(layers * kTiles, 0);
+  for (const auto& place : defects) defect_bits[place.first * kTiles + place.second] = 1;
+  for (const auto& entry : erased) erasure_bits[entry[0] * kTiles + entry[1]] = entry[2];
+  bench.load(defect_bits, erasure_bits);
+}
 
 // Hand-worked cases on the distance-3 code (tiles 0, 2, 4, 6 of a two-slot
 // grid), every weight 2. Tile 2 has boundary ports NW and SW, NE to tile 0
@@ -628,10 +644,7 @@ void directed() {
   {
     // Two defects on tiles 2 and 4 meet after one step; root 3 takes the token from 5
     Bench bench(101);
-    bench.configure(3, 1, 1, true, false);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[2] = defects[4] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}});
     int steps = bench.decode(rng, false);
     CHECK(steps == 1, "pair: %d growth steps, expected 1", steps);
     expect_word(bench, 0, 0, 1, 0, 0x00, 0, 0, "pair");
@@ -648,10 +661,7 @@ void directed() {
     // Lone defect on tile 0 reaches the boundary in two steps
     int before = failures;
     Bench bench(102);
-    bench.configure(3, 1, 1, true, false);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[0] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 1, 1, true, false, {{0, 0}});
     int steps = bench.decode(rng, false);
     CHECK(steps == 2, "lone: %d growth steps, expected 2", steps);
     expect_word(bench, 0, 0, 0, 2, 0x0c, 1, 0, "lone");
@@ -659,43 +669,27 @@ void directed() {
     expect_word(bench, 0, 4, 5, 0, 0x00, 0, 0, "lone");
     std::printf("directed lone: %s\n", failures != before ? "FAIL" : "ok");
   }
-  if (kLayers >= 2) {
-    // Time pair on tile 2, closed window: the edge's bit is the lower layer's up bit
+  // Time pair on tile 2, in a closed window and then an open one. Closed, the
+  // edge's bit is the lower layer's up bit. Open, one step is short of the
+  // open time boundary.
+  for (bool closed : {true, false}) {
+    if (kLayers < 2) break;
+    const char* name = closed ? "time pair" : "open pair";
     int before = failures;
-    Bench bench(103);
-    bench.configure(3, 2, 1, true, true);
-    std::vector<int> defects = blank(2), erasures = blank(2);
-    defects[2] = defects[kTiles + 2] = 1;
-    bench.load(defects, erasures);
+    Bench bench(closed ? 103 : 104);
+    load_case(bench, 3, 2, 1, closed, true, {{0, 2}, {1, 2}});
     int steps = bench.decode(rng, false);
-    CHECK(steps == 1, "time pair: %d growth steps, expected 1", steps);
-    expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, "time pair");
-    expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, "time pair");
-    CHECK(bench.access(kRead, 1, 2).down_full, "time pair: layer 1 down_full low");
-    std::printf("directed time pair: %s\n", failures != before ? "FAIL" : "ok");
-  }
-  if (kLayers >= 2) {
-    // Same pair in an open window: one step is short of the open time boundary
-    int before = failures;
-    Bench bench(104);
-    bench.configure(3, 2, 1, false, true);
-    std::vector<int> defects = blank(2), erasures = blank(2);
-    defects[2] = defects[kTiles + 2] = 1;
-    bench.load(defects, erasures);
-    int steps = bench.decode(rng, false);
-    CHECK(steps == 1, "open pair: %d growth steps, expected 1", steps);
-    expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, "open pair");
-    expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, "open pair");
-    std::printf("directed open pair: %s\n", failures != before ? "FAIL" : "ok");
+    CHECK(steps == 1, "%s: %d growth steps, expected 1", name, steps);
+    expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, name);
+    expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, name);
+    if (closed) CHECK(bench.access(kRead, 1, 2).down_full, "time pair: layer 1 down_full low");
+    std::printf("directed %s: %s\n", name, failures != before ? "FAIL" : "ok");
   }
   if (kLayers >= 2) {
     // Odd cluster over a time edge next to a third defect
     int before = failures;
     Bench bench(105);
-    bench.configure(3, 2, 2, true, true);
-    std::vector<int> defects = blank(2), erasures = blank(2);
-    defects[2] = defects[kTiles + 2] = defects[kTiles + 4] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 2, 2, true, true, {{0, 2}, {1, 2}, {1, 4}});
     int steps = bench.decode(rng, false);
     CHECK(steps >= 2, "odd time chain: %d growth steps, expected at least 2", steps);
     std::printf("directed odd time chain: %s\n", failures != before ? "FAIL" : "ok");
@@ -708,10 +702,7 @@ void directed() {
     for (int delay = 0; delay < 2; ++delay) {
       int before = failures;
       Bench bench(107 + delay);
-      bench.configure(3, 1, 1, true, false);
-      std::vector<int> defects = blank(1), erasures = blank(1);
-      defects[2] = defects[4] = 1;
-      bench.load(defects, erasures);
+      load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}});
       bench.decode(rng, false, false);
       bench.run_phase(kMerge, 5, delay);
       expect_word(bench, 0, 2, 3, 1, 0x08, 1, 1, "stray toggle");
@@ -736,12 +727,7 @@ void directed_odd_toggle() {
   if (kSlots != 2 || kRows < 4) return;
   int before = failures;
   Bench bench(111);
-  bench.configure(3, 1, 1, true, false);
-  std::vector<int> defects = blank(1), erasures = blank(1);
-  defects[2] = 1;
-  erasures[2] = 1 << 3;
-  erasures[4] = 1 << 0;
-  bench.load(defects, erasures);
+  load_case(bench, 3, 1, 1, true, false, {{0, 2}}, {{0, 2, 1 << 3}, {0, 4, 1 << 0}});
   bench.run_phase(kMerge);
   expect_word(bench, 0, 2, 3, 0, 0x08, 1, 1, "odd toggle, merge");
   expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "odd toggle, merge");
@@ -769,10 +755,7 @@ void directed_grow_toggle() {
   for (int delay = 0; delay < 6; ++delay) {
     int before = failures;
     Bench bench(121 + delay);
-    bench.configure(3, 2, 1, true, true);
-    std::vector<int> defects = blank(2), erasures = blank(2);
-    defects[2] = defects[kTiles + 2] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 2, 1, true, true, {{0, 2}, {1, 2}});
     bench.run_phase(kMerge);
     expect_word(bench, 1, 2, kTiles + 3, 0, 0x00, 1, 1, "grow toggle, merge");
 
@@ -793,24 +776,36 @@ void directed_grow_toggle() {
 // pin the step counts and the words the weights give.
 struct WeightCase {
   const char* name;
-  int weights[4];
+  Weights weights;
   int layers;
   bool final_window, time_edges;
-  std::vector<std::pair<int, int>> defects;  // layer, tile
+  Places defects;
   int steps;
 };
 
-int run_weight_case(const WeightCase& c, int seed, Bench*& out) {
+std::unique_ptr<Bench> run_weight_case(const WeightCase& c, int seed) {
   std::mt19937 rng(seed);
-  Bench* bench = new Bench(seed);
-  bench->configure(3, c.layers, c.layers, c.final_window, c.time_edges, c.weights);
-  std::vector<int> defects = blank(c.layers), erasures = blank(c.layers);
-  for (const auto& d : c.defects) defects[d.first * kTiles + d.second] = 1;
-  bench->load(defects, erasures);
+  auto bench = std::make_unique<Bench>(seed);
+  load_case(*bench, 3, c.layers, c.layers, c.final_window, c.time_edges, c.defects, {}, c.weights);
   int steps = bench->decode(rng, false);
   CHECK(steps == c.steps, "%s: %d growth steps, expected %d", c.name, steps, c.steps);
-  out = bench;
-  return steps;
+  return bench;
+}
+
+// Word of a vertex that holds a defect and even parity, with the case's step
+// count as its growth
+struct GrownWord {
+  int layer, tile, root, full;
+};
+
+void check_weight_case(const WeightCase& c, int seed, const char* label, int weight,
+                       const std::vector<GrownWord>& words) {
+  int before = failures;
+  std::unique_ptr<Bench> bench = run_weight_case(c, seed);
+  for (const GrownWord& x : words)
+    expect_word(*bench, x.layer, x.tile, x.root, c.steps, x.full, 1, 0, c.name);
+  bench.reset();
+  std::printf("directed %s weight %d: %s\n", label, weight, failures != before ? "FAIL" : "ok");
 }
 
 void directed_weights() {
@@ -821,46 +816,16 @@ void directed_weights() {
   // lone vertex reaches the boundary after w steps.
   for (int w : {1, 7}) {
     int pair_steps = (w + 1) / 2;
-    {
-      int before = failures;
-      WeightCase c{"NWSE pair", {w, 7, 7, 7}, 1, true, false, {{0, 2}, {0, 4}}, pair_steps};
-      Bench* bench;
-      run_weight_case(c, 201 + w, bench);
-      expect_word(*bench, 0, 2, 3, pair_steps, 0x08, 1, 0, c.name);
-      expect_word(*bench, 0, 4, 3, pair_steps, 0x01, 1, 0, c.name);
-      delete bench;
-      std::printf("directed NWSE weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
-    }
-    {
-      int before = failures;
-      WeightCase c{"NESW pair", {7, w, 7, 7}, 1, true, false, {{0, 0}, {0, 2}}, pair_steps};
-      Bench* bench;
-      run_weight_case(c, 211 + w, bench);
-      expect_word(*bench, 0, 0, 1, pair_steps, 0x04, 1, 0, c.name);
-      expect_word(*bench, 0, 2, 1, pair_steps, 0x02, 1, 0, c.name);
-      delete bench;
-      std::printf("directed NESW weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
-    }
-    {
-      int before = failures;
-      WeightCase c{"time pair", {7, 7, w, 7}, 2, true, true, {{0, 2}, {1, 2}}, pair_steps};
-      Bench* bench;
-      run_weight_case(c, 221 + w, bench);
-      expect_word(*bench, 0, 2, 3, pair_steps, 0x10, 1, 0, c.name);
-      expect_word(*bench, 1, 2, 3, pair_steps, 0x00, 1, 0, c.name);
-      delete bench;
-      std::printf("directed time weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
-    }
-    {
-      // At weight 7 the neighbour edges of weight 7 fill in the same step
-      int before = failures;
-      WeightCase c{"boundary", {7, 7, 7, w}, 1, true, false, {{0, 2}}, w};
-      Bench* bench;
-      run_weight_case(c, 231 + w, bench);
-      expect_word(*bench, 0, 2, 0, w, w == 7 ? 0x0f : 0x05, 1, 0, c.name);
-      delete bench;
-      std::printf("directed boundary weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
-    }
+    check_weight_case({"NWSE pair", {w, 7, 7, 7}, 1, true, false, {{0, 2}, {0, 4}}, pair_steps},
+                      201 + w, "NWSE", w, {{0, 2, 3, 0x08}, {0, 4, 3, 0x01}});
+    check_weight_case({"NESW pair", {7, w, 7, 7}, 1, true, false, {{0, 0}, {0, 2}}, pair_steps},
+                      211 + w, "NESW", w, {{0, 0, 1, 0x04}, {0, 2, 1, 0x02}});
+    check_weight_case({"time pair", {7, 7, w, 7}, 2, true, true, {{0, 2}, {1, 2}}, pair_steps},
+                      221 + w, "time", w, {{0, 2, 3, 0x10}, {1, 2, 3, 0x00}});
+
+    // At weight 7 the neighbour edges of weight 7 fill in the same step
+    check_weight_case({"boundary", {7, 7, 7, w}, 1, true, false, {{0, 2}}, w}, 231 + w, "boundary",
+                      w, {{0, 2, 0, w == 7 ? 0x0f : 0x05}});
   }
 
   {
@@ -868,15 +833,14 @@ void directed_weights() {
     // weight after three steps, not before
     int before = failures;
     WeightCase c{"boundary 3", {7, 7, 7, 3}, 1, true, false, {{0, 2}}, 3};
-    Bench* bench;
-    run_weight_case(c, 241, bench);
+    std::unique_ptr<Bench> bench = run_weight_case(c, 241);
     expect_word(*bench, 0, 2, 0, 3, 0x05, 1, 0, c.name);
-    delete bench;
+    bench.reset();
     WeightCase o{"open boundary 3", {7, 7, 3, 7}, 2, false, true, {{1, 4}}, 3};
-    run_weight_case(o, 242, bench);
+    bench = run_weight_case(o, 242);
     expect_word(*bench, 1, 4, 0, 3, 0x10, 1, 0, o.name);
     expect_word(*bench, 0, 4, 0, 0, 0x10, 0, 0, o.name);
-    delete bench;
+    bench.reset();
     std::printf("directed boundary and open time boundary at 3: %s\n",
                 failures != before ? "FAIL" : "ok");
   }
@@ -886,13 +850,9 @@ void directed_weights() {
     // with every weight 7 fills its four edges after seven steps and keeps
     // growing with its cluster until a neighbour reaches the boundary
     int before = failures;
-    static const int sevens[4] = {7, 7, 7, 7};
     std::mt19937 rng(251);
     Bench bench(251);
-    bench.configure(5, 1, 1, true, false, sevens);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[4] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 5, 1, 1, true, false, {{0, 4}}, {}, kSevens);
     int steps = bench.decode(rng, false);
     CHECK(steps > 8, "saturation: %d growth steps, expected more than 8", steps);
     expect_word(bench, 0, 4, 0, 7, 0x0f, 1, 0, "saturation");
@@ -904,12 +864,8 @@ void directed_weights() {
   // at the other end, which answers and lets the grown end set its bit.
   for (int grown : {2, 4}) {
     int before = failures;
-    static const int weights[4] = {1, 7, 7, 7};
     Bench bench(261 + grown);
-    bench.configure(3, 1, 1, true, false, weights);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[grown] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 1, 1, true, false, {{0, grown}}, {}, {1, 7, 7, 7});
     bench.first_merge();
     bench.step();
     expect_word(bench, 0, 2, 3, grown == 2 ? 1 : 0, 0x08, grown == 2, 1, "one end");
@@ -923,12 +879,8 @@ void directed_weights() {
   // from below (the upper layer grew)
   for (int grown_layer : {0, 1}) {
     int before = failures;
-    static const int weights[4] = {7, 7, 1, 7};
     Bench bench(271 + grown_layer);
-    bench.configure(3, 2, 2, true, true, weights);
-    std::vector<int> defects = blank(2), erasures = blank(2);
-    defects[grown_layer * kTiles + 2] = 1;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 2, 2, true, true, {{grown_layer, 2}}, {}, {7, 7, 1, 7});
     bench.first_merge();
     bench.step();
     expect_word(bench, 0, 2, 3, grown_layer == 0, 0x10, grown_layer == 0, 1, "time edge");
@@ -943,27 +895,17 @@ void directed_weights() {
     // joins the pair on tiles 2 and 4, and an erased boundary edge takes a
     // lone defect to the boundary, both without a growth step
     int before = failures;
-    static const int sevens[4] = {7, 7, 7, 7};
     std::mt19937 rng(281);
     Bench bench(281);
-    bench.configure(3, 1, 1, true, false, sevens);
-    std::vector<int> defects = blank(1), erasures = blank(1);
-    defects[2] = defects[4] = 1;
-    erasures[2] = 1 << 3;
-    erasures[4] = 1 << 0;
-    bench.load(defects, erasures);
+    load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}}, {{0, 2, 1 << 3}, {0, 4, 1 << 0}},
+              kSevens);
     int steps = bench.decode(rng, false);
     CHECK(steps == 0, "erased edge: %d growth steps, expected 0", steps);
     expect_word(bench, 0, 2, 3, 0, 0x08, 1, 0, "erased edge");
     expect_word(bench, 0, 4, 3, 0, 0x01, 1, 0, "erased edge");
 
     Bench lone(282);
-    lone.configure(3, 1, 1, true, false, sevens);
-    defects = blank(1);
-    erasures = blank(1);
-    defects[2] = 1;
-    erasures[2] = 1 << 0;
-    lone.load(defects, erasures);
+    load_case(lone, 3, 1, 1, true, false, {{0, 2}}, {{0, 2, 1 << 0}}, kSevens);
     steps = lone.decode(rng, false);
     CHECK(steps == 0, "erased boundary edge: %d growth steps, expected 0", steps);
     expect_word(lone, 0, 2, 0, 0, 0x01, 1, 0, "erased boundary edge");
