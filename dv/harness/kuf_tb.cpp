@@ -330,6 +330,19 @@ void Harness::drive_inputs() {
     if (aligning && lite_.align == WriteAlign::InsidePacket && !next.first && lite_.gate_open) {
       hold = lite_.effect == 0 || handshake <= lite_.effect;
     }
+
+    // Offset write: no gaps until the anchor's first beat is accepted
+    if (offset_.active && offset_.anchor_first == 0) {
+      if (next.first && !offset_.planned) plan_offset(next);
+      aligned = true;
+      // T is known from the handshakes, a cycle before the write takes effect
+      const uint64_t effect = offset_.effect != 0                      ? offset_.effect
+                              : lite_.align == WriteAlign::Offset ? lite_.effect
+                                                                  : 0;
+      if (offset_.write_leads && next.first && next.packet == offset_.lead) {
+        hold = effect == 0 || handshake < effect + static_cast<uint64_t>(-offset_.lead_offset);
+      }
+    }
     if (hold) {
       // waits for the write
     } else if (!aligned && in_packet_open_ && rng_.chance(gaps_)) {
@@ -340,7 +353,12 @@ void Harness::drive_inputs() {
       in_beat_ = in_queue_.front();
       in_queue_.pop_front();
       in_valid_ = true;
+      if (offset_.active && in_beat_.first) note_offset_beat(in_beat_.packet);
     }
+  }
+  if (offset_.active && offset_.gate != 0 && lite_.align == WriteAlign::Offset &&
+      cycle_ + 1 >= offset_.gate) {
+    lite_.gate_open = true;
   }
   top_->s_axis_tvalid = in_valid_;
   top_->s_axis_tdata = in_valid_ ? in_beat_.data : rng_.next();
@@ -375,7 +393,9 @@ void Harness::drive_inputs() {
       top_->s_axil_wvalid = lite_.gate_open && !lite_.data_done && lite_.data_delay == 0;
       top_->s_axil_wdata = lite_.data;
       top_->s_axil_wstrb = 0xf;
-      top_->s_axil_bready = lite_.addr_done && lite_.data_done ? !rng_.chance(0.3) : 0;
+      // Placed writes take their response at once, so a write behind follows at a fixed distance
+      const bool placed = lite_.align == WriteAlign::Offset || lite_.align == WriteAlign::Behind;
+      top_->s_axil_bready = lite_.addr_done && lite_.data_done ? (placed || !rng_.chance(0.3)) : 0;
       top_->s_axil_arvalid = 0;
       top_->s_axil_rready = 0;
     } else {
@@ -409,6 +429,17 @@ void Harness::tick() {
   context_->time(cycle_ * 2);
   top_->clk = 0;
   top_->eval();
+
+  // A write one cycle after the anchor's first beat needs its handshake in
+  // the cycle that beat is accepted, so AW and W follow s_axis_tready here
+  if (!in_reset_ && offset_.active && offset_.aim.offset == 1 && lite_.active &&
+      lite_.align == WriteAlign::Offset && !lite_.gate_open && offset_.anchor && in_valid_ &&
+      in_beat_.first && in_beat_.packet == offset_.anchor && top_->s_axis_tready) {
+    lite_.gate_open = true;
+    top_->s_axil_awvalid = !lite_.addr_done;
+    top_->s_axil_wvalid = !lite_.data_done;
+    top_->eval();
+  }
   // Synchronous reset: outputs must be quiet from the second cycle of reset
   if (in_reset_ && reset_cycles_ > 0) check_reset_outputs();
   if (in_reset_) ++reset_cycles_;
@@ -477,6 +508,12 @@ void Harness::tick() {
     in_valid_ = false;
     in_packet_open_ = !beat.last;
     if (beat.first && beat.packet) on_first_beat(beat.packet);
+    if (beat.first && offset_.active && beat.packet && beat.packet == offset_.anchor) {
+      offset_.anchor_first = now;
+      last_anchor_stall_ = static_cast<int>(now - offset_.anchor_offered);
+      if (offset_.aim.offset >= 2) offset_.gate = now + static_cast<uint64_t>(offset_.aim.offset) - 1;
+      check_offset();
+    }
   }
   if (lite_.active) {
     if (lite_.addr_delay > 0) --lite_.addr_delay;
@@ -518,6 +555,7 @@ void Harness::tick() {
     on_output_beat(out_data, out_last, out_id, out_user);
   }
   if (lite_.active && lite_.background && lite_.resp_done) lite_.active = false;
+  if (!lite_.active && !behind_.empty()) start_behind();
   match_settings();
 }
 
@@ -669,6 +707,10 @@ void Harness::resolve_packet(const PacketRef& packet, bool accepted) {
 // A write whose T is this cycle
 void Harness::take_effect() {
   lite_.effect_done = true;
+  if (lite_.align == WriteAlign::Offset && offset_.active) {
+    offset_.effect = cycle_;
+    check_offset();
+  }
   if (lite_.clears_counters) return;
   if (lite_.address == KUF_REG_CONFIG) {
     apply_config_write(lite_.data);
@@ -869,10 +911,124 @@ void Harness::start_write(uint32_t address, uint32_t data, WriteAlign align) {
   lite_.address = address;
   lite_.data = data;
   lite_.clears_counters = address == KUF_REG_CTRL && (data & KUF_CTRL_CLR_COUNTERS) != 0;
-  lite_.gate_open = align != WriteAlign::InsidePacket;
+  lite_.gate_open = align != WriteAlign::InsidePacket && align != WriteAlign::Offset;
   if (align == WriteAlign::None) {
     lite_.addr_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
     lite_.data_delay = rng_.chance(0.3) ? rng_.below(3) : 0;
+  }
+}
+
+void Harness::write_at_offset(uint32_t address, uint32_t data, const OffsetAim& aim) {
+  if (aim.anchor < 1) throw Failure("the anchor of an offset write counts from 1");
+  finish_background();
+  if (offset_.active) throw Failure("an offset write starts while the one before waits for its anchor");
+  start_write(address, data, WriteAlign::Offset);
+  lite_.background = true;
+  offset_ = OffsetState();
+  offset_.active = true;
+  offset_.aim = aim;
+  offset_.address = address;
+}
+
+void Harness::write_behind(uint32_t address, uint32_t data) {
+  behind_.push_back({address, data});
+  if (!(lite_.active && lite_.background)) start_behind();
+}
+
+void Harness::start_behind() {
+  const std::pair<uint32_t, uint32_t> next = behind_.front();
+  behind_.pop_front();
+  lite_ = LiteOp();
+  lite_.active = true;
+  lite_.write = true;
+  lite_.background = true;
+  lite_.align = WriteAlign::Behind;
+  lite_.address = next.first;
+  lite_.data = next.second;
+  lite_.clears_counters =
+      next.first == KUF_REG_CTRL && (next.second & KUF_CTRL_CLR_COUNTERS) != 0;
+}
+
+// The lead packet is at the head of the queue. A write at or before the
+// anchor's first beat is placed from the lead's offer: the beats queued
+// ahead of the anchor and its expected stall give the anchor's acceptance.
+// A later write waits for that acceptance itself.
+void Harness::plan_offset(const Beat& next) {
+  offset_.planned = true;
+  offset_.lead = next.packet;
+  const OffsetAim& aim = offset_.aim;
+  if (aim.offset >= 1) return;
+  int packets = 0;
+  int ahead = 0;
+  for (const Beat& beat : in_queue_) {
+    if (beat.first && ++packets == aim.anchor) break;
+    ++ahead;
+  }
+  if (packets < aim.anchor - 1) {
+    throw Failure("offset write: the packets ahead of anchor " + std::to_string(aim.anchor) +
+                  " must be queued when the first of them is offered");
+  }
+  const int stall = aim.learned_stall ? std::max(last_anchor_stall_, 0) : aim.stall;
+  offset_.lead_offset = ahead + stall + aim.offset;
+  if (offset_.lead_offset <= 0) {
+    offset_.write_leads = true;
+    lite_.gate_open = true;
+  } else {
+    offset_.gate = cycle_ + static_cast<uint64_t>(offset_.lead_offset);
+  }
+}
+
+void Harness::note_offset_beat(const PacketRef& packet) {
+  if (++offset_.offered == offset_.aim.anchor) {
+    offset_.anchor = packet;
+    offset_.anchor_offered = cycle_ + 1;
+  }
+}
+
+// Once T and the anchor's acceptance are both known
+void Harness::check_offset() {
+  if (offset_.effect == 0 || offset_.anchor_first == 0) return;
+  offset_.active = false;
+  const int64_t reached =
+      static_cast<int64_t>(offset_.effect) - static_cast<int64_t>(offset_.anchor_first);
+  const int want = offset_.aim.offset;
+  const uint64_t stalled = offset_.anchor_first - offset_.anchor_offered;
+  if (trace_) {
+    std::printf("  %llu: offset write took effect at offset %lld of the first beat of cycle %llu "
+                "(offered at %llu)\n",
+                static_cast<unsigned long long>(offset_.effect), static_cast<long long>(reached),
+                static_cast<unsigned long long>(offset_.anchor_first),
+                static_cast<unsigned long long>(offset_.anchor_offered));
+  }
+  if (reached != want && !offset_.aim.exact) {
+    std::printf("  offset write aimed at offset %d reached %lld (first beat offered in cycle %llu, "
+                "waited %llu cycles)\n",
+                want, static_cast<long long>(reached),
+                static_cast<unsigned long long>(offset_.anchor_offered),
+                static_cast<unsigned long long>(stalled));
+    cover["offset_missed"]++;
+  } else if (reached != want) {
+    throw Failure("offset write took effect in cycle " + std::to_string(offset_.effect) +
+                  ", offset " + std::to_string(reached) + " from the first beat of packet " +
+                  std::to_string(offset_.aim.anchor) + " accepted in cycle " +
+                  std::to_string(offset_.anchor_first) + ", the case asks for offset " +
+                  std::to_string(want) + " (that beat was offered in cycle " +
+                  std::to_string(offset_.anchor_offered) + " and waited " +
+                  std::to_string(stalled) + " cycles)");
+  }
+  const int offset = static_cast<int>(reached);
+  const std::string name = std::string(offset_.address == KUF_REG_CONFIG ? "config" : "weights") +
+                           "_offset_" +
+                           (offset < 0 ? "m" + std::to_string(-offset)
+                                       : offset > 0 ? "p" + std::to_string(offset) : std::string("0"));
+  cover[name]++;
+  if (stalled > 0) {
+    cover[name + "_stalled"]++;
+    cover["offset_anchor_stalled"]++;
+  }
+  // The write landed while the anchor's first beat was offered and not yet taken
+  if (offset_.effect >= offset_.anchor_offered && offset_.effect < offset_.anchor_first) {
+    cover["offset_during_stall"]++;
   }
 }
 
@@ -905,6 +1061,8 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
   out_open_ = false;
   out_rec_ = OutRecord();
   lite_ = LiteOp();
+  behind_.clear();
+  offset_ = OffsetState();
   last_b_cycle_ = 0;
   sticky_bad_ = false;
   sticky_full_ = false;
@@ -1284,6 +1442,10 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
 
 void Harness::drain(uint64_t limit) {
   finish_background();
+  if (offset_.active) {
+    throw Failure("an offset write is still waiting for the first beat of its anchor, packet " +
+                  std::to_string(offset_.aim.anchor) + " after the write");
+  }
   if (!unresolved_.empty()) {
     throw Failure("a packet whose fate the case did not classify is still open");
   }

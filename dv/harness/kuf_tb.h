@@ -126,8 +126,24 @@ struct Beat {
   PacketRef packet;
 };
 
-// Where a background CONFIG write lands against the next packet
-enum class WriteAlign : uint8_t { None, FirstBeat, InsidePacket };
+// Where a background CONFIG write lands against the next packet. Offset
+// places it a given number of cycles from the acceptance of a chosen first
+// beat, and Behind starts it right after the background write before it.
+enum class WriteAlign : uint8_t { None, FirstBeat, InsidePacket, Offset, Behind };
+
+// Write at an offset from the first beat of the anchor, the n-th packet
+// offered after the write step. The offset is T of the write minus the cycle
+// the anchor's first beat is accepted. A write that must land before that
+// beat is aimed from the beats queued ahead of the anchor and the stall the
+// case expects for the anchor's first beat. A different offset reached fails
+// the case, or with exact off is only counted.
+struct OffsetAim {
+  int offset = 0;
+  int anchor = 1;
+  int stall = 0;      // expected cycles between offering and accepting the anchor's first beat
+  bool learned_stall = false;  // the stall of the previous anchor instead
+  bool exact = true;           // a different offset fails, or is only counted
+};
 
 struct OutRecord {
   int stream = 0;
@@ -212,6 +228,9 @@ class Harness {
   void write(uint32_t address, uint32_t data);
   // A write that runs beside the input while the case goes on
   void write_background(uint32_t address, uint32_t data, WriteAlign align);
+  void write_at_offset(uint32_t address, uint32_t data, const OffsetAim& aim);
+  // A write started as soon as the background write before it has its response
+  void write_behind(uint32_t address, uint32_t data);
   void finish_background();
   bool background_busy() const { return lite_.active && lite_.background; }
 
@@ -297,6 +316,10 @@ class Harness {
   void on_last_beat(const PacketRef& packet);
   void push_packet(const PacketRef& packet);
   void start_write(uint32_t address, uint32_t data, WriteAlign align);
+  void start_behind();
+  void plan_offset(const Beat& next);
+  void note_offset_beat(const PacketRef& packet);
+  void check_offset();
   void check_end_mark(const PacketRef& packet);
   void take_effect();
   void apply_config_write(uint32_t word);
@@ -365,6 +388,25 @@ class Harness {
     uint32_t want_weights = 0;
   } lite_;
   uint64_t last_b_cycle_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> behind_;  // address and data of writes queued behind
+
+  // Offset write in progress, from its step until its anchor's first beat
+  struct OffsetState {
+    bool active = false;
+    OffsetAim aim;
+    uint32_t address = 0;
+    bool planned = false;
+    bool write_leads = false;  // T is known before the lead packet is offered
+    int lead_offset = 0;       // cycles from the lead's offer to T
+    PacketRef lead;            // first packet offered after the step
+    int offered = 0;           // first beats offered since the step
+    PacketRef anchor;
+    uint64_t anchor_offered = 0;
+    uint64_t anchor_first = 0;
+    uint64_t gate = 0;         // cycle of the AW and W handshake when the beat leads
+    uint64_t effect = 0;
+  } offset_;
+  int last_anchor_stall_ = -1;
 
   // Register state the model and the writes give
   bool sticky_bad_ = false;

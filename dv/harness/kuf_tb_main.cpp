@@ -49,6 +49,7 @@ class CaseRunner {
                         const std::vector<int>& fallback) const;
 
   kuf::Config parse_config(const Step& step, const kuf::Config& base) const;
+  bool write_placed(const Step& step, uint32_t address, uint32_t word);
   void step_config(const Step& step);
   void step_weights(const Step& step);
   kuf::RoundInput make_round(int stream, bool final, bool allfire);
@@ -202,13 +203,42 @@ kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) 
   return config;
 }
 
+// A write beside the packets that follow, for at=offset and at=behind.
+// at=offset offset=K takes effect K cycles after the first beat of packet
+// anchor= (1, the next one) is accepted, and K may be negative. stall= gives
+// the cycles that beat is expected to wait with s_axis_tvalid high, or auto
+// for the wait of the previous anchor, and exact=0 counts an offset other
+// than K instead of failing. at=behind starts the write as soon as
+// the background write before it has its response.
+bool CaseRunner::write_placed(const Step& step, uint32_t address, uint32_t word) {
+  const std::string at = arg(step, "at", "");
+  if (at == "behind") {
+    tb_->write_behind(address, word);
+    return true;
+  }
+  if (at != "offset") return false;
+  expect(step.args.count("offset") != 0, "at=offset needs offset=");
+  tb::OffsetAim aim;
+  aim.offset = static_cast<int>(number(step, "offset", 0));
+  aim.anchor = static_cast<int>(number(step, "anchor", 1));
+  const std::string stall = arg(step, "stall", "0");
+  aim.learned_stall = stall == "auto";
+  if (!aim.learned_stall) aim.stall = static_cast<int>(std::stol(stall));
+  aim.exact = number(step, "exact", 1) != 0;
+  tb_->write_at_offset(address, word, aim);
+  return true;
+}
+
 // A CONFIG write, at once or beside the packets that follow (at=first_beat:
 // it takes effect in the cycle the next first beat is accepted, at=inside:
-// between that first beat and its TLAST). expect= states the outcome the
-// case is built for, which the model must give.
+// between that first beat and its TLAST, and at=offset or at=behind as
+// above). value= gives the whole word instead of fields. expect= states the
+// outcome the case is built for, which the model must give.
 void CaseRunner::step_config(const Step& step) {
   const kuf::Config config = parse_config(step, tb_->model().written());
-  const uint32_t word = tb::config_word(config);
+  const uint32_t word = step.args.count("value")
+                            ? static_cast<uint32_t>(std::stoul(arg(step, "value", "0"), nullptr, 0))
+                            : tb::config_word(config);
   const std::string at = arg(step, "at", "");
   const std::string want = arg(step, "expect", "");
   if (!want.empty() && want != "accepted" && want != "epoch_full" && want != "bad_config") {
@@ -219,8 +249,11 @@ void CaseRunner::step_config(const Step& step) {
                                                          : kuf::WriteResult::Accepted;
   tb_->wait_input_idle();
   if (!at.empty()) {
-    if (at != "first_beat" && at != "inside") throw Failure("at= takes first_beat or inside");
     expect(want.empty(), "expect= needs a config step without at=, use check_config");
+    if (write_placed(step, KUF_REG_CONFIG, word)) return;
+    if (at != "first_beat" && at != "inside") {
+      throw Failure("at= takes first_beat, inside, offset or behind");
+    }
     tb_->write_background(KUF_REG_CONFIG, word,
                           at == "first_beat" ? tb::WriteAlign::FirstBeat
                                              : tb::WriteAlign::InsidePacket);
@@ -283,7 +316,10 @@ void CaseRunner::step_weights(const Step& step) {
   const std::string at = arg(step, "at", "");
   tb_->wait_input_idle();
   if (!at.empty()) {
-    if (at != "first_beat" && at != "inside") throw Failure("at= takes first_beat or inside");
+    if (write_placed(step, KUF_REG_WEIGHTS, word)) return;
+    if (at != "first_beat" && at != "inside") {
+      throw Failure("at= takes first_beat, inside, offset or behind");
+    }
     tb_->write_background(KUF_REG_WEIGHTS, word,
                           at == "first_beat" ? tb::WriteAlign::FirstBeat
                                              : tb::WriteAlign::InsidePacket);
@@ -1167,6 +1203,11 @@ void CaseRunner::execute(const Step& step) {
       std::snprintf(text, sizeof text, "WEIGHTS reads 0x%08x, the case expects 0x%08x", seen, want);
       expect(seen == want, text);
     }
+  } else if (name == "clear_status") {
+    // Write-one-to-clear of the sticky flags, BAD_CONFIG and EPOCH_FULL unless value= says
+    tb_->wait_input_idle();
+    tb_->write(KUF_REG_STATUS, static_cast<uint32_t>(
+                                   number(step, "value", KUF_ST_BAD_CONFIG | KUF_ST_EPOCH_FULL)));
   } else if (name == "input_stall") {
     // Longest input stall since the last such step, against a bound of the case
     const uint64_t below = static_cast<uint64_t>(number(step, "below", 64));

@@ -331,3 +331,21 @@ test-top-d3-weights: $(HARNESS_D3_BIN)
 
 HARNESS_TESTS += $(WEIGHTS_MORE_TESTS)
 TEST_TARGETS += $(WEIGHTS_MORE_TESTS)
+
+# Register writes at every cycle offset from four before a packet's first
+# beat to four after its TLAST beat (dv/tests/gen_weights_offset.py): WEIGHTS
+# with CONFIG behind it, a lone CONFIG, a CONFIG equal to the newest epoch, a
+# refused write, and a CONFIG around a format switch whose first beat waits.
+# The distance-3 build runs the same sweeps at its own distance.
+WEIGHTS_OFFSET_KINDS := pair config same bad stall
+WEIGHTS_OFFSET_TESTS := test-top-weights-offset test-top-d3-weights-offset
+.PHONY: $(WEIGHTS_OFFSET_TESTS)
+
+test-top-weights-offset: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(WEIGHTS_OFFSET_KINDS:%=weights_offset_%),$(HARNESS_D5_SPACING))
+
+test-top-d3-weights-offset: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,$(WEIGHTS_OFFSET_KINDS:%=weights_offset_%_03),$(HARNESS_D5_SPACING))
+
+HARNESS_TESTS += $(WEIGHTS_OFFSET_TESTS)
+TEST_TARGETS += $(WEIGHTS_OFFSET_TESTS)
