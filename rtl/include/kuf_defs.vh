@@ -169,7 +169,7 @@
 `define KUF_REG_WEIGHTS     12'h04c
 
 `define KUF_ID_VALUE        32'h4b554631
-`define KUF_VERSION_VALUE   32'h00010000
+`define KUF_VERSION_VALUE   32'h00010001
 
 // CTRL fields
 `define KUF_CTRL_CLR_COUNTERS 0
