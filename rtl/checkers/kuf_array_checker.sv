@@ -587,25 +587,27 @@ module kuf_array_checker #(
 
   // Four-phase handshake at every tile port, boundary cells included. These
   // are the concurrent twins of the handshake proof of the formal harness.
+  // They skip the first sample after reset, whose past values come from
+  // inside it.
   genvar endpoint;
   generate
     for (endpoint = 0; endpoint < TILES * LINKS; endpoint++) begin : g_endpoint
       a_out_req_rise :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(lo_req[endpoint]) |-> !$past(lo_ack[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $rose(lo_req[endpoint]) |-> !$past(lo_ack[endpoint]));
       a_out_req_fall :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(lo_req[endpoint]) |-> $past(lo_ack[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $fell(lo_req[endpoint]) |-> $past(lo_ack[endpoint]));
       a_out_ack_rise :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(lo_ack[endpoint]) |-> $past(lo_req[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $rose(lo_ack[endpoint]) |-> $past(lo_req[endpoint]));
       a_out_ack_fall :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(lo_ack[endpoint]) |-> !$past(lo_req[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $fell(lo_ack[endpoint]) |-> !$past(lo_req[endpoint]));
       a_in_req_rise :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(li_req[endpoint]) |-> !$past(li_ack[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $rose(li_req[endpoint]) |-> !$past(li_ack[endpoint]));
       a_in_req_fall :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(li_req[endpoint]) |-> $past(li_ack[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $fell(li_req[endpoint]) |-> $past(li_ack[endpoint]));
       a_in_ack_rise :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(li_ack[endpoint]) |-> $past(li_req[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $rose(li_ack[endpoint]) |-> $past(li_req[endpoint]));
       a_in_ack_fall :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(li_ack[endpoint]) |-> !$past(li_req[endpoint]));
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0) $fell(li_ack[endpoint]) |-> !$past(li_req[endpoint]));
 
       int unsigned serve_wait;
       always_ff @(posedge clk) begin
@@ -620,11 +622,11 @@ module kuf_array_checker #(
       // inside this loop as a copy, $past of the copy stayed 0 in the
       // simulator, so the check failed although the port wires were stable.
       a_out_data_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0)
           $past(lo_req[endpoint]) && !$past(lo_ack[endpoint])
           |-> lo_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W] == $past(lo_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W]));
       a_in_data_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || age == 0)
           $past(li_req[endpoint]) && !$past(li_ack[endpoint])
           |-> li_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W] == $past(li_data[endpoint*`KUF_MSG_W+:`KUF_MSG_W]));
     end

@@ -13,6 +13,10 @@ module kuf_link_checker (
     input logic                  m_ack
 );
 
+  // The first sample after a reset would compare against values from inside it
+  logic settled;
+  always_ff @(posedge clk) settled <= rst_n;
+
   // Sending end 0, receiving end 1
   logic [1:0] req;
   logic [1:0] ack;
@@ -26,23 +30,23 @@ module kuf_link_checker (
     localparam string END = e ? "receiver" : "sender";
 
     a_req_rise :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(req[e]) |-> !$past(ack[e]))
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) $rose(req[e]) |-> !$past(ack[e]))
     else $error("link %s: request raised before the previous acknowledge fell", END);
 
     a_req_fall :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(req[e]) |-> $past(ack[e]))
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) $fell(req[e]) |-> $past(ack[e]))
     else $error("link %s: request dropped before it was acknowledged", END);
 
     a_ack_rise :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(ack[e]) |-> $past(req[e]))
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) $rose(ack[e]) |-> $past(req[e]))
     else $error("link %s: acknowledge without a request", END);
 
     a_ack_fall :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(ack[e]) |-> !$past(req[e]))
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) $fell(ack[e]) |-> !$past(req[e]))
     else $error("link %s: acknowledge dropped while the request is high", END);
 
     a_data_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) $past(
         req[e]
     ) && !$past(
         ack[e]
@@ -53,7 +57,7 @@ module kuf_link_checker (
   end
 
   c_message :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(m_ack));
+  cover property (@(posedge clk) disable iff (!rst_n || !settled) $rose(m_ack));
 
 endmodule
 
