@@ -638,7 +638,8 @@ bits of the references, frames and observables, so they read as zero. The
 buffered rounds are forgotten and the window in progress is abandoned. The
 configuration returns to one epoch with distance 17, window 34, basis both,
 phenomenological, erasure off, one stream, full-mask output and every edge
-weight 2, with no set pending and ``ROUND_PERIOD`` 575.
+weight 2, with no set pending and ``ROUND_PERIOD`` 575. A reset of one
+cycle is enough, and a longer one has the same effect.
 
 While reset is asserted no ready or valid output is high, so no port accepts
 or offers a transfer, and ``irq`` is low. A transfer offered in the first

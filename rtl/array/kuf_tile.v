@@ -416,7 +416,14 @@ module kuf_tile #(
 
   // Access response
   always @(posedge clk) begin
-    resp_valid_reg <= target_read;
+    if (!rst_n) begin
+      resp_valid_reg <= 1'b0;
+    end else begin
+      resp_valid_reg <= target_read;
+    end
+  end
+
+  always @(posedge clk) begin
     resp_word_reg <= resp_word_next;
     resp_down_full_reg <= resp_down_full_next;
     resp_far_visited_reg <= resp_far_visited_next;

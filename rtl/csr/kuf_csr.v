@@ -87,7 +87,7 @@ module kuf_csr #(
   localparam DATA_W = `KUF_AXIL_DATA_W;
   localparam STICKY_W = `KUF_ST_STICKY_W;
   localparam PERIOD_W = 16;
-  localparam [PERIOD_W-1:0] PERIOD_RESET = 16'd575;
+  localparam [PERIOD_W-1:0] PERIOD_RESET = `KUF_PERIOD_RESET;
   localparam RESP_OKAY = 2'b00;
   localparam WIN_W = `KUF_CFG_WIN_MSB - `KUF_CFG_WIN_LSB + 1;
   localparam SEL_WORD_W = `KUF_FSEL_WORD_MSB - `KUF_FSEL_WORD_LSB + 1;

@@ -170,6 +170,7 @@
 
 `define KUF_ID_VALUE        32'h4b554631
 `define KUF_VERSION_VALUE   32'h00010001
+`define KUF_PERIOD_RESET    16'd575
 
 // CTRL fields
 `define KUF_CTRL_CLR_COUNTERS 0

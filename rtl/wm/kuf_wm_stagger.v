@@ -41,12 +41,18 @@ module kuf_wm_stagger (
 
   // Round timer
   // The last count of a round is registered to keep the decrement off the
-  // counter loop. It follows the period in every cycle, reset included, and
-  // a period of 0 acts as 1.
+  // counter loop, and a period of 0 acts as 1. In reset it takes the last
+  // count of the reset period, because the register block's period only
+  // reaches it one cycle later and a one-cycle reset would otherwise leave
+  // the count of the old period for the first round.
   assign period = round_period[PERIOD_W-1:0];
 
   always @(posedge clk) begin
-    last_reg <= (period > {{(PERIOD_W - 1) {1'b0}}, 1'b1}) ? period - 1'b1 : {PERIOD_W{1'b0}};
+    if (!rst_n) begin
+      last_reg <= `KUF_PERIOD_RESET - 1'b1;
+    end else begin
+      last_reg <= (period > {{(PERIOD_W - 1) {1'b0}}, 1'b1}) ? period - 1'b1 : {PERIOD_W{1'b0}};
+    end
   end
 
   assign tick = (timer_reg >= last_reg);
