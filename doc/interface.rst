@@ -177,11 +177,13 @@ strobed bytes replaced.
 Counters are 32 bits and wrap. ``ROUND_PERIOD`` 0 behaves as 1.
 
 A decode of one basis starts in the cycle the window manager issues LOAD to
-the array and ends in the cycle the peeling engine hands the window's last
-correction to the commit unit. A LOAD that comes before that end starts the
+the array and ends in the cycle the peeling engine reports the window done,
+which is the cycle after the commit unit takes the engine's end mark. That is
+at least two cycles after the window's last correction, and a window without
+corrections ends the same way. A LOAD that comes before that end starts the
 decode again. The decode length is the end cycle minus the start cycle, and
 it stops at 1,048,575 (20 bits) rather than wrapping. A LOAD in cycle 100
-and the last correction in cycle 876 thus give 776. Every end counts as one
+and the done report in cycle 876 thus give 776. Every end counts as one
 window, so the n-th end after reset or a counter clear is WINDOWS count n. A
 decode longer than ``WORST_CYC`` replaces it and stores its WINDOWS count in
 ``WORST_WIN``, and a tie keeps the older window. Reset and CLR_COUNTERS set
@@ -411,7 +413,7 @@ Meeting requests
    "CONFIG write taking effect in the cycle a first beat is accepted", "the packet does not see the write; it opens the set that was pending before, if any, it already counts as a round of the epoch it carries, and the write is checked against the epoch it opens"
    "CONFIG write between a packet's first beat and its TLAST beat", "the packet keeps the epoch of its first beat, and the write applies from the next packet"
    "WEIGHTS write in the cycle a first beat is accepted, or while a set is pending", "staged only; the packet and the pending set keep the weights they had, and a later CONFIG write takes the new ones in"
-   "WEIGHTS write and a CONFIG write in the same cycle", "the CONFIG write takes the weights staged before that cycle, and the new weights wait for the next CONFIG write"
+   "WEIGHTS write followed at once by a CONFIG write", "the register block takes one AXI4-Lite write at a time, so the CONFIG write always takes the weights of a WEIGHTS write that came before it"
    "packet between a CONFIG write and a WEIGHTS write", "the packet opens the set of the CONFIG write, with the weights staged before that write, never half a set"
    "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
    "CONFIG write and the last record of a round of an older epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"

@@ -139,6 +139,10 @@ minute.
    test-top-weights-overflow, weights_overflow.txt, "d = 5: weights-only sets behind a held output until EPOCH_FULL, then rounds dropped for overflow"
    test-top-d5-weights-mixed, "weights_mixed_03.txt, weights_mixed_05.txt, weights_streams_03.txt, weights_streams_05.txt", "generated: weights (1 and 7, or 1 to 7) and basis changed inside runs at every write timing the harness offers, on one stream and on two"
    test-top-d3-weights, weights_d3_03.txt, "generated: random weights and mid-run changes on the distance-3 build, whose trees are one level deep"
+   test-top-d3-reset-short, "review_tile_reset_response.txt, review_tile_reset_link.txt", "d = 3 build: a reset of one cycle while the peeling engine reads the array (no access response may follow it), and one while tiles exchange MERGE messages (the handshake checks skip the first sample after reset); new runs compared with a fresh model"
+   test-top-d5-reset-timer, review_ctl_reset_timer.txt, "d = 5 build: ROUND_PERIOD 1, then a reset of one cycle; the round timer restarts from the reset period, and every STAGGER value follows the shared round count from reset"
+   test-top-d3-review-tile, "review_tile_time.txt, review_tile_erasure.txt", "d = 3 build: time weight 1 against boundary 7 and the reverse, odd time weights, two-layer windows whose newest layer meets the open time boundary, erased edges under weights 1 and 7 on the first and newest layers"
+   test-top-d5-review-switch, review_ctl_switch_write.txt, "d = 5 build: a CONFIG write in the cycle of a format switch's first beat (it waits for the next switch), a write equal to the newest epoch at the switch, and WEIGHTS at a switch's first beat (only staged)"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
    test-top-slices3, "the case files of the full-size targets", "every case of the targets in this table that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"

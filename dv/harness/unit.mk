@@ -331,3 +331,27 @@ test-top-d3-weights: $(HARNESS_D3_BIN)
 
 HARNESS_TESTS += $(WEIGHTS_MORE_TESTS)
 TEST_TARGETS += $(WEIGHTS_MORE_TESTS)
+
+# One-cycle resets: while the peeling engine reads the array, while tiles
+# exchange MERGE messages (distance-3 build), and right after a ROUND_PERIOD
+# write (distance-5 build). Then time edges at the first and newest layers
+# and erased edges under weights at distance 3, and CONFIG and WEIGHTS writes
+# at the first beat of a format switch at distance 5.
+REVIEW_SMALL_TESTS := test-top-d3-reset-short test-top-d5-reset-timer test-top-d3-review-tile \
+                      test-top-d5-review-switch
+.PHONY: $(REVIEW_SMALL_TESTS)
+
+test-top-d3-reset-short: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,review_tile_reset_response review_tile_reset_link,$(HARNESS_D5_SPACING))
+
+test-top-d5-reset-timer: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,review_ctl_reset_timer,$(HARNESS_D5_SPACING))
+
+test-top-d3-review-tile: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,review_tile_time review_tile_erasure,$(HARNESS_D5_SPACING))
+
+test-top-d5-review-switch: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,review_ctl_switch_write,$(HARNESS_D5_SPACING))
+
+HARNESS_TESTS += $(REVIEW_SMALL_TESTS)
+TEST_TARGETS += $(REVIEW_SMALL_TESTS)
