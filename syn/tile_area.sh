@@ -8,7 +8,7 @@ libdir=${TILE_LIB_DIR:-$out/lib}
 limit=1500
 # The weighted tile misses the limit (see the README's known issues). A count
 # at or under the recorded miss passes with a warning, anything above it fails.
-known_miss=1586
+known_miss=1580
 store_bits=$((34 * 24))
 mkdir -p "$out" "$libdir"
 for kind in SIMPLE AO OA INVBUF; do

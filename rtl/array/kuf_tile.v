@@ -414,16 +414,10 @@ module kuf_tile #(
     end
   endgenerate
 
-  // Access response
+  // Access response. The valid bit is held low in reset, so a read caught in
+  // the pipeline at the reset edge leaves no response behind.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      resp_valid_reg <= 1'b0;
-    end else begin
-      resp_valid_reg <= target_read;
-    end
-  end
-
-  always @(posedge clk) begin
+    resp_valid_reg <= rst_n && target_read;
     resp_word_reg <= resp_word_next;
     resp_down_full_reg <= resp_down_full_next;
     resp_far_visited_reg <= resp_far_visited_next;
