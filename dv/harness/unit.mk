@@ -373,3 +373,63 @@ test-top-d5-review-switch: $(HARNESS_D5_BIN)
 
 HARNESS_TESTS += $(REVIEW_SMALL_TESTS)
 TEST_TARGETS += $(REVIEW_SMALL_TESTS)
+
+# A fixed number of the weighted run's shots at d = 5 on the distance-5
+# build, then the model run on the same shots with the seed, error rates and
+# shot count that the harness printed. The target fails when a record
+# differs, a shot did not run, a run basis missed its residual check, or a
+# failure count differs from the model run's. The harness counts the failures
+# of its own model. Every record of each run matched that model's, so the
+# block's frame is the model's and the block fails the same shots. The model
+# run's exit status only tells whether its intervals are apart, which a few
+# thousand shots cannot show, so only a crash of it fails the target.
+ACCURACY_D5_CASE ?= $(HARNESS_CASES)/accuracy_weights_rtl_d5.txt
+
+# The model's makefile is read after this one, so its folder is named here
+ACCURACY_D5_MODEL := $(BUILD)/model/kuf_model_run
+
+.PHONY: target-accuracy-weights-rtl-d5
+target-accuracy-weights-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
+	@rm -rf $(RUNS)/$@
+	@start=$$(date +%s); \
+	if ! $(COVERAGE_RUN) $(RUNS)/$@/run.d5 $(HARNESS_D5_BIN) \
+	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(abspath $(ACCURACY_D5_CASE)); then \
+	  echo "FAIL $@: the harness run failed"; exit 1; fi; \
+	echo "$@: harness run took $$(( $$(date +%s) - start )) s"
+	@log=$(RUNS)/$@/run.d5/run.log; \
+	set -- $$(sed -n 's/^  weighted accuracy shots at d \([0-9]*\): data errors \([0-9]*\) ppm, measurement errors \([0-9]*\) ppm, seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5/p' $$log); \
+	if [ $$# -ne 5 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
+	distance=$$1 data=$$2 measurement=$$3 seed=$$4 block=$$5; \
+	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
+	set -- $$(sed -n 's/^  weighted accuracy shots at d [0-9]*: \([0-9]*\) of \([0-9]*\) ran on the RTL under each of \([0-9]*\) settings, .*/\1 \2 \3/p' $$log); \
+	if [ $$# -ne 3 ] || [ "$$1" != "$$2" ] || [ "$$3" != 2 ]; then \
+	  echo "FAIL $@: not every shot ran under both settings"; exit 1; fi; \
+	shots=$$1; \
+	set -- $$(sed -n 's/^  [0-9]* records and \([0-9]*\) windows checked, \([0-9]*\) residual checks of a run and basis passed (\([0-9]*\) run bases.*/\1 \2 \3/p' $$log); \
+	if [ $$# -ne 3 ]; then echo "FAIL $@: no totals line in $$log"; exit 1; fi; \
+	if [ "$$2" != $$(( 4 * shots )) ] || [ "$$3" != 0 ]; then \
+	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi; \
+	status=0; \
+	$(ACCURACY_D5_MODEL) weights --distance $$distance --shots $$shots --data-ppm $$data \
+	  --measurement-ppm $$measurement --seed $$seed --min-failures 0 --threads 1 \
+	  > $(RUNS)/$@/model.log || status=$$?; \
+	cat $(RUNS)/$@/model.log; \
+	if [ $$status -gt 1 ]; then echo "FAIL $@: the model run ended with status $$status"; exit 1; fi; \
+	awk -v shots=$$shots ' \
+	  FNR == NR && /^    weights 0x[0-9a-f]*: model failures/ { \
+	    word = $$2; sub(":", "", word); gsub(",", ""); harness[word] = $$6 " " $$8 " " $$10; harness_lines++; next } \
+	  FNR == NR && /^    shots failing under every setting:/ { harness_both = $$6; next } \
+	  FNR == NR { next } \
+	  /^weights: unweighted/ { gsub(",", ""); name["unweighted"] = $$3; name["weighted"] = $$5; next } \
+	  /^(unweighted|weighted) +[0-9]/ { model[name[$$1]] = $$2 " " $$3 " " $$4; models++; next } \
+	  /^paired shots:/ { model_both = $$3; gsub(",", ""); model_shots = $$13; next } \
+	  END { \
+	    bad = model_shots != shots || models != 2 || harness_lines != 2; \
+	    for (word in model) { \
+	      printf "weights %s: failures X, Z, either: harness %s, model run %s\n", word, harness[word], model[word]; \
+	      if (!(word in harness) || harness[word] != model[word]) bad = 1 } \
+	    printf "shots failing under both: harness %s, model run %s\n", harness_both, model_both; \
+	    if (harness_both == "" || harness_both != model_both) bad = 1; \
+	    exit bad }' $$log $(RUNS)/$@/model.log || { echo "FAIL $@: the failure counts differ from the model run or could not be read"; exit 1; }; \
+	echo "$@: $$shots shots under each setting, records and failure counts equal to the model run"
+	@touch $(RUNS)/$@/.passed
