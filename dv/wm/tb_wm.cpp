@@ -201,8 +201,11 @@ class Bench {
   bool rdata_valid_ = false;
   std::vector<uint32_t> rdata_ = std::vector<uint32_t>(kBufWords, 0);
 
-  // Round timer mirror
+  // Round timer mirror. The last count of a round is registered, and reset
+  // loads the one of the reset period (575).
   uint32_t timer_ = 0;
+  uint32_t last_ = 574;
+  bool tick_now() const { return timer_ >= last_; }
   uint64_t ticks_ = 0;
   int phase_g_ = 0;
   int newest_epoch_ = 0;
@@ -393,6 +396,7 @@ class Bench {
     }
     dut_->rst_n = 1;
     timer_ = 0;
+    last_ = 574;
     ticks_ = 0;
     phase_g_ = 0;
     read_phase_ = false;
@@ -510,11 +514,11 @@ class Bench {
       buffer_[4 * slot + 2] = e0;
       buffer_[4 * slot + 3] = e3;
     }
-    if (seq == 0) first_tick_[s] = ticks_ + ((timer_ + 1 >= round_period) ? 1 : 0);
+    if (seq == 0) first_tick_[s] = ticks_ + (tick_now() ? 1 : 0);
     if (r.run_start) {
       // g is read in the cycle after the notice
       dut_->newest_window = epochs[newest_epoch_].window;
-      int g = (timer_ + 1 >= round_period) ? advance_phase(phase_g_) : phase_g_;
+      int g = tick_now() ? advance_phase(phase_g_) : phase_g_;
       int half = e.window / 2;
       if (g >= half) g = 0;
       int lead = (s * e.window) / 8;
@@ -932,13 +936,14 @@ class Bench {
     dut_->eval();
     dut_->clk = 0;
     dut_->eval();
-    if (timer_ + 1 >= round_period) {
+    if (tick_now()) {
       timer_ = 0;
       ticks_++;
       phase_g_ = advance_phase(phase_g_);
     } else {
       timer_++;
     }
+    last_ = round_period > 1 ? (round_period & 0xffff) - 1 : 0;
     cycle_++;
   }
 
