@@ -5,7 +5,7 @@ Three Murphi models check the vertex tile before and alongside its RTL. The
 weighted protocol model covers the messages that tiles exchange under integer
 edge weights, and the pipeline model the weighted tile's two stages, cycle by
 cycle. The protocol model of release 1.0 covers the same messages with half
-bits. ``make model-weights`` builds the weighted protocol model with rumur,
+bits. ``make model-weights`` preprocesses the weighted protocol model and builds it with rumur,
 compiles it with ``cc -O2 -mcx16`` and runs it with two threads, ``make
 model-murphi`` does the same for the pipeline model and the release 1.0
 protocol model, and ``make model`` runs all three. A target fails when a model
@@ -13,13 +13,19 @@ reports an error, prints no result or runs past its limit (15 minutes for
 each weighted run and for the pipeline, five for the release 1.0 model). No
 model runs in CI.
 
+The two protocol models share their link wires (``model/murphi/tile_link.m``)
+and their scan list, tokens and window manager checks
+(``model/murphi/tile_window.m``). Murphi has no include, so the make targets
+pass each model through the C preprocessor and rumur reads the copy in the
+build folder, whose first line says how it was made.
+
 Weighted message protocol
 -------------------------
 
 ``model/murphi/tile_weights.m`` has the smallest graph in which messages of
 the weighted MERGE cross. Layers 0 and 1 of one tile (A0 and A1) are joined
 by a time edge, and A0 has a spatial neighbour B0 in the next tile, over a
-link in each direction built as in the release 1.0 model. B0 also has a
+link in each direction with the four-phase wires of the release 1.0 model. B0 also has a
 spatial boundary port, and A1's UP bit is the open time boundary when the
 window is not final. The start states cover every defect pattern, the
 spatial, time and boundary weights 1 to 3 each, an erasure on the spatial

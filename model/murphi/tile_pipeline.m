@@ -456,20 +456,18 @@ begin
   if take_toggle then
     next_r1_source := TOGGLE;
     next_r1_layer := toggle_layer;
-  elsif take_up then
+  elsif take_up | take_down then
     next_r1_source := MESSAGE;
-    next_r1_layer := msg_layer + 1;
     next_r1_kind := msg_kind;
     next_r1_root := msg_root;
     next_r1_need := need_of(weight_time, msg_growth);
-    next_r1_port := DOWN;
-  elsif take_down then
-    next_r1_source := MESSAGE;
-    next_r1_layer := msg_layer - 1;
-    next_r1_kind := msg_kind;
-    next_r1_root := msg_root;
-    next_r1_need := need_of(weight_time, msg_growth);
-    next_r1_port := UP;
+    if take_up then
+      next_r1_layer := msg_layer + 1;
+      next_r1_port := DOWN;
+    else
+      next_r1_layer := msg_layer - 1;
+      next_r1_port := UP;
+    endif;
   elsif take_link then
     next_r1_source := MESSAGE;
     next_r1_layer := nb_layer;

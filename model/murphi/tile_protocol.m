@@ -18,13 +18,17 @@ type
   phase_t: enum { MERGE, ODD, GROW, DONE };
   kind_t: enum { ROOT, GROW_MSG, ODD_MSG };
 
+  message_t: record
+    kind: kind_t;
+    root: id_t;
+  end;
+
   link_t: record
     sender_req: boolean;     -- request register of the sending tile
     wire_req: boolean;       -- request as the receiver sees it
     receiver_ack: boolean;   -- acknowledge register of the receiving tile
     wire_ack: boolean;       -- acknowledge as the sender sees it
-    kind: kind_t;            -- message held by the sender, undefined when idle
-    data_root: id_t;
+    data: message_t;         -- held by the sender, undefined when idle
   end;
 
 var
@@ -78,37 +82,6 @@ begin
   return true;
 end;
 
--- Scan list of the phase
-function listed(v: vertex_t): boolean;
-begin
-  switch phase
-    case GROW: return parity[v] & !busy[v];
-    case MERGE, ODD: return busy[v];
-  else
-    return false;
-  endswitch;
-end;
-
--- Activity as the completion tree sees it
-function tile_active(v: vertex_t): boolean;
-begin
-  if listed(v) | !outputs_free(v) | token[v] then return true; endif;
-  for e: edge_t do
-    for s: side_t do
-      if receiver(e, s) = v & link[e][s].receiver_ack then return true; endif;
-    endfor;
-  endfor;
-  return false;
-end;
-
-function any_active(): boolean;
-begin
-  for v: vertex_t do
-    if tile_active(v) then return true; endif;
-  endfor;
-  return false;
-end;
-
 function full(e: edge_t): boolean;
 begin
   return half[e][0] & half[e][1];
@@ -151,14 +124,6 @@ begin
   return odd;
 end;
 
-function odd_root_exists(): boolean;
-begin
-  for v: vertex_t do
-    if parity[v] & root[v] = own_id(v) then return true; endif;
-  endfor;
-  return false;
-end;
-
 procedure clear_links();
 begin
   for e: edge_t do
@@ -167,8 +132,7 @@ begin
       link[e][s].wire_req := false;
       link[e][s].receiver_ack := false;
       link[e][s].wire_ack := false;
-      undefine link[e][s].kind;
-      undefine link[e][s].data_root;
+      undefine link[e][s].data;
     endfor;
   endfor;
 end;
@@ -200,12 +164,35 @@ begin
   steps := 0;
 end;
 
+-- Scan list, tokens and window checks, shared with the weighted model
+#include "tile_window.m"
+
+-- Activity as the completion tree sees it
+function tile_active(v: vertex_t): boolean;
+begin
+  if listed(v) | !outputs_free(v) | token[v] then return true; endif;
+  for e: edge_t do
+    for s: side_t do
+      if receiver(e, s) = v & link[e][s].receiver_ack then return true; endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+function any_active(): boolean;
+begin
+  for v: vertex_t do
+    if tile_active(v) then return true; endif;
+  endfor;
+  return false;
+end;
+
 procedure send(v: vertex_t; k: kind_t; r: id_t; e: edge_t; s: side_t);
 begin
   assert link_idle(e, s) "scan sends on a link that is not idle";
   link[e][s].sender_req := true;
-  link[e][s].kind := k;
-  link[e][s].data_root := r;
+  link[e][s].data.kind := k;
+  link[e][s].data.root := r;
 end;
 
 ruleset d0: boolean; d1: boolean; d2: boolean do
@@ -263,85 +250,46 @@ ruleset v: vertex_t do
       busy[v] := true;
     endswitch;
   endrule;
-
-  -- Token delivery toggles the parity of the root; a vertex that lost its
-  -- root role passes it on through the merge scan
-  rule "token lands"
-    token[v]
-  ==>
-  begin
-    token[v] := false;
-    parity[v] := !parity[v];
-    if root[v] != own_id(v) then busy[v] := true; endif;
-  endrule;
 endruleset;
 
--- Link wires change one at a time, which covers any number of slices
+-- Links, with the wire rules shared with the weighted model
 ruleset e: edge_t; s: side_t do
-  rule "request travels"
-    link[e][s].wire_req != link[e][s].sender_req
-  ==>
-  begin
-    link[e][s].wire_req := link[e][s].sender_req;
-  endrule;
+  alias l: link[e][s] do
+#include "tile_link.m"
 
-  rule "acknowledge travels"
-    link[e][s].wire_ack != link[e][s].receiver_ack
-  ==>
-  begin
-    link[e][s].wire_ack := link[e][s].receiver_ack;
-    if !link[e][s].receiver_ack then
-      undefine link[e][s].kind;
-      undefine link[e][s].data_root;
-    endif;
-  endrule;
-
-  rule "receiver takes message"
-    link[e][s].wire_req & !link[e][s].receiver_ack
-  ==>
-  var r: vertex_t; own: side_t;
-  begin
-    r := receiver(e, s);
-    own := 1 - s;
-    assert !isundefined(link[e][s].kind) "message data not held until acknowledged";
-    switch link[e][s].kind
-    case ROOT:
-      if phase != MERGE then error "ROOT message outside MERGE"; endif;
-      if half[e][own] then
-        if link[e][s].data_root < root[r] then
-          root[r] := link[e][s].data_root;
-          busy[r] := true;
-        elsif link[e][s].data_root != root[r] then
+    rule "receiver takes message"
+      l.wire_req & !l.receiver_ack
+    ==>
+    var r: vertex_t; own: side_t;
+    begin
+      r := receiver(e, s);
+      own := 1 - s;
+      assert !isundefined(l.data.kind) "message data not held until acknowledged";
+      switch l.data.kind
+      case ROOT:
+        if phase != MERGE then error "ROOT message outside MERGE"; endif;
+        if half[e][own] then
+          if l.data.root < root[r] then
+            root[r] := l.data.root;
+            busy[r] := true;
+          elsif l.data.root != root[r] then
+            busy[r] := true;
+          endif;
+        endif;
+      case ODD_MSG:
+        if phase != ODD then error "ODD message outside ODD"; endif;
+        if half[e][own] & !parity[r] then
+          parity[r] := true;
           busy[r] := true;
         endif;
-      endif;
-    case ODD_MSG:
-      if phase != ODD then error "ODD message outside ODD"; endif;
-      if half[e][own] & !parity[r] then
-        parity[r] := true;
-        busy[r] := true;
-      endif;
-    case GROW_MSG:
-      if phase != GROW then error "GROW message outside GROW"; endif;
-      half[e][own] := true;
-      if !parity[r] then busy[r] := true; endif;
-    endswitch;
-    link[e][s].receiver_ack := true;
-  endrule;
-
-  rule "sender sees acknowledge"
-    link[e][s].wire_ack & link[e][s].sender_req
-  ==>
-  begin
-    link[e][s].sender_req := false;
-  endrule;
-
-  rule "receiver sees request fall"
-    !link[e][s].wire_req & link[e][s].receiver_ack
-  ==>
-  begin
-    link[e][s].receiver_ack := false;
-  endrule;
+      case GROW_MSG:
+        if phase != GROW then error "GROW message outside GROW"; endif;
+        half[e][own] := true;
+        if !parity[r] then busy[r] := true; endif;
+      endswitch;
+      l.receiver_ack := true;
+    endrule;
+  endalias;
 endruleset;
 
 -- Window manager: a phase ends only when no tile reports activity
@@ -351,23 +299,10 @@ rule "phase ends"
 begin
   switch phase
   case MERGE:
-    for v: vertex_t do
-      assert root[v] = expected_root(v) "quiet MERGE root is not the component minimum";
-      assert parity[v] = (root[v] != 0 & root[v] = own_id(v) & cluster_parity(v))
-        "quiet MERGE parity is not the cluster parity on the root";
-      assert !busy[v] "busy vertex after a quiet MERGE";
-    endfor;
-    if odd_root_exists() & steps < MAX_STEPS then
-      phase := ODD;
-      for v: vertex_t do busy[v] := parity[v]; endfor;
-    else
-      phase := DONE;
-    endif;
+    check_quiet_merge();
+    leave_merge();
   case ODD:
-    for v: vertex_t do
-      assert parity[v] = (root[v] != 0 & cluster_parity(v)) "odd flag does not cover the cluster";
-      assert !busy[v] "busy vertex after a quiet ODD";
-    endfor;
+    check_quiet_odd();
     phase := GROW;
     for v: vertex_t do odd_before[v] := parity[v]; endfor;
     for e: edge_t do
@@ -404,36 +339,7 @@ begin
   endswitch;
 endrule;
 
-ruleset d0: boolean; d1: boolean; d2: boolean do
-  rule "next window"
-    phase = DONE
-  ==>
-  begin
-    load(d0, d1, d2);
-  endrule;
-endruleset;
-
 -- Completion soundness: a quiet array has nothing in flight
 invariant "quiet means no message in flight"
   !any_active() ->
     forall e: edge_t do forall s: side_t do link_idle(e, s) end end;
-
--- Four-phase order: (sender_req, wire_req, receiver_ack, wire_ack) walks
--- 0000, 1000, 1100, 1110, 1111, 0111, 0011, 0001 and back to 0000
-function handshake_legal(e: edge_t; s: side_t): boolean;
-var sr, wr, ra, wa: boolean;
-begin
-  sr := link[e][s].sender_req;
-  wr := link[e][s].wire_req;
-  ra := link[e][s].receiver_ack;
-  wa := link[e][s].wire_ack;
-  return (!sr & !wr & !ra & !wa) | (sr & !wr & !ra & !wa) | (sr & wr & !ra & !wa) |
-         (sr & wr & ra & !wa) | (sr & wr & ra & wa) | (!sr & wr & ra & wa) |
-         (!sr & !wr & ra & wa) | (!sr & !wr & !ra & wa);
-end;
-
-invariant "four-phase order"
-  forall e: edge_t do forall s: side_t do handshake_legal(e, s) end end;
-
-invariant "roots never above own ID"
-  forall v: vertex_t do root[v] <= own_id(v) end;

@@ -184,14 +184,6 @@ begin
   return odd;
 end;
 
-function odd_root_exists(): boolean;
-begin
-  for v: vertex_t do
-    if parity[v] & root[v] = own_id(v) then return true; endif;
-  endfor;
-  return false;
-end;
-
 -- Links, pushes and activity
 
 function link_idle(s: side_t): boolean;
@@ -208,27 +200,6 @@ begin
     if push_sender(d) = v & push[d].valid then return false; endif;
   endfor;
   return true;
-end;
-
-function listed(v: vertex_t): boolean;
-begin
-  switch phase
-    case GROW: return parity[v] & !busy[v];
-    case MERGE, ODD: return busy[v];
-  else
-    return false;
-  endswitch;
-end;
-
-function any_active(): boolean;
-begin
-  for v: vertex_t do
-    if listed(v) | !outputs_free(v) | token[v] then return true; endif;
-  endfor;
-  for s: side_t do
-    if link[s].receiver_ack then return true; endif;
-  endfor;
-  return false;
 end;
 
 procedure clear_links();
@@ -276,6 +247,20 @@ begin
   clear_links();
   phase := MERGE;
   steps := 0;
+end;
+
+-- Scan list, tokens and window checks, shared with the release 1.0 model
+#include "tile_window.m"
+
+function any_active(): boolean;
+begin
+  for v: vertex_t do
+    if listed(v) | !outputs_free(v) | token[v] then return true; endif;
+  endfor;
+  for s: side_t do
+    if link[s].receiver_ack then return true; endif;
+  endfor;
+  return false;
 end;
 
 procedure send_link(s: side_t; k: kind_t; v: vertex_t);
@@ -403,56 +388,22 @@ ruleset v: vertex_t do
       busy[v] := true;
     endswitch;
   endrule;
-
-  rule "token lands"
-    token[v]
-  ==>
-  begin
-    token[v] := false;
-    parity[v] := !parity[v];
-    if root[v] != own_id(v) then busy[v] := true; endif;
-  endrule;
 endruleset;
 
--- Link wires change one at a time, which covers any number of slices
+-- Links, with the wire rules shared with the release 1.0 model
 ruleset s: side_t do
-  rule "request travels"
-    link[s].wire_req != link[s].sender_req
-  ==>
-  begin
-    link[s].wire_req := link[s].sender_req;
-  endrule;
+  alias l: link[s] do
+#include "tile_link.m"
 
-  rule "acknowledge travels"
-    link[s].wire_ack != link[s].receiver_ack
-  ==>
-  begin
-    link[s].wire_ack := link[s].receiver_ack;
-    if !link[s].receiver_ack then undefine link[s].data; endif;
-  endrule;
-
-  rule "receiver takes message"
-    link[s].wire_req & !link[s].receiver_ack
-  ==>
-  begin
-    assert !isundefined(link[s].data.kind) "message data not held until acknowledged";
-    receive(link_receiver(s), link[s].data, true);
-    link[s].receiver_ack := true;
-  endrule;
-
-  rule "sender sees acknowledge"
-    link[s].wire_ack & link[s].sender_req
-  ==>
-  begin
-    link[s].sender_req := false;
-  endrule;
-
-  rule "receiver sees request fall"
-    !link[s].wire_req & link[s].receiver_ack
-  ==>
-  begin
-    link[s].receiver_ack := false;
-  endrule;
+    rule "receiver takes message"
+      l.wire_req & !l.receiver_ack
+    ==>
+    begin
+      assert !isundefined(l.data.kind) "message data not held until acknowledged";
+      receive(link_receiver(s), l.data, true);
+      l.receiver_ack := true;
+    endrule;
+  endalias;
 endruleset;
 
 -- A time push lands in the other layer after any delay
@@ -479,23 +430,10 @@ begin
     assert full_time = time_rule() "time full bit differs from the edge rule";
     assert full_boundary = boundary_rule() "boundary full bit differs from the edge rule";
     assert full_top = top_rule() "open time boundary bit differs from the edge rule";
-    for v: vertex_t do
-      assert root[v] = expected_root(v) "quiet MERGE root is not the component minimum";
-      assert parity[v] = (root[v] != 0 & root[v] = own_id(v) & cluster_parity(v))
-        "quiet MERGE parity is not the cluster parity on the root";
-      assert !busy[v] "busy vertex after a quiet MERGE";
-    endfor;
-    if odd_root_exists() & steps < MAX_STEPS then
-      phase := ODD;
-      for v: vertex_t do busy[v] := parity[v]; endfor;
-    else
-      phase := DONE;
-    endif;
+    check_quiet_merge();
+    leave_merge();
   case ODD:
-    for v: vertex_t do
-      assert parity[v] = (root[v] != 0 & cluster_parity(v)) "odd flag does not cover the cluster";
-      assert !busy[v] "busy vertex after a quiet ODD";
-    endfor;
+    check_quiet_odd();
     phase := GROW;
     for v: vertex_t do
       odd_before[v] := parity[v];
@@ -524,38 +462,9 @@ begin
   endswitch;
 endrule;
 
-ruleset d0: boolean; d1: boolean; d2: boolean do
-  rule "next window"
-    phase = DONE
-  ==>
-  begin
-    load(d0, d1, d2);
-  endrule;
-endruleset;
-
 invariant "quiet means no message in flight"
   !any_active() ->
     (forall s: side_t do link_idle(s) end) & (forall d: direction_t do !push[d].valid end);
-
--- Four-phase order: (sender_req, wire_req, receiver_ack, wire_ack) walks
--- 0000, 1000, 1100, 1110, 1111, 0111, 0011, 0001 and back to 0000
-function handshake_legal(s: side_t): boolean;
-var sr, wr, ra, wa: boolean;
-begin
-  sr := link[s].sender_req;
-  wr := link[s].wire_req;
-  ra := link[s].receiver_ack;
-  wa := link[s].wire_ack;
-  return (!sr & !wr & !ra & !wa) | (sr & !wr & !ra & !wa) | (sr & wr & !ra & !wa) |
-         (sr & wr & ra & !wa) | (sr & wr & ra & wa) | (!sr & wr & ra & wa) |
-         (!sr & !wr & ra & wa) | (!sr & !wr & !ra & wa);
-end;
-
-invariant "four-phase order"
-  forall s: side_t do handshake_legal(s) end;
-
-invariant "roots never above own ID"
-  forall v: vertex_t do root[v] <= own_id(v) end;
 
 -- A full bit stands for an edge the rule has reached
 invariant "no full bit ahead of the edge rule"
