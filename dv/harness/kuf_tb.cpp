@@ -935,18 +935,12 @@ void Harness::write_behind(uint32_t address, uint32_t data) {
   if (!(lite_.active && lite_.background)) start_behind();
 }
 
+// Called only when no background write is active, so the wait inside
+// write_background returns at once
 void Harness::start_behind() {
   const std::pair<uint32_t, uint32_t> next = behind_.front();
   behind_.pop_front();
-  lite_ = LiteOp();
-  lite_.active = true;
-  lite_.write = true;
-  lite_.background = true;
-  lite_.align = WriteAlign::Behind;
-  lite_.address = next.first;
-  lite_.data = next.second;
-  lite_.clears_counters =
-      next.first == KUF_REG_CTRL && (next.second & KUF_CTRL_CLR_COUNTERS) != 0;
+  write_background(next.first, next.second, WriteAlign::Behind);
 }
 
 // The lead packet is at the head of the queue. A write at or before the
