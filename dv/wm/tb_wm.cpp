@@ -201,11 +201,16 @@ class Bench {
   bool rdata_valid_ = false;
   std::vector<uint32_t> rdata_ = std::vector<uint32_t>(kBufWords, 0);
 
-  // Round timer mirror. The last count of a round is registered, and reset
-  // loads the one of the reset period (575).
+  // Round timer mirror. The last count of a round is registered from the low
+  // 16 bits of the period, and reset loads the one of the reset period.
+  static constexpr uint32_t kResetLast = 575 - 1;
   uint32_t timer_ = 0;
-  uint32_t last_ = 574;
+  uint32_t last_ = kResetLast;
   bool tick_now() const { return timer_ >= last_; }
+  static uint32_t last_count(uint32_t period) {
+    const uint32_t low = period & 0xffff;
+    return low > 1 ? low - 1 : 0;
+  }
   uint64_t ticks_ = 0;
   int phase_g_ = 0;
   int newest_epoch_ = 0;
@@ -396,7 +401,7 @@ class Bench {
     }
     dut_->rst_n = 1;
     timer_ = 0;
-    last_ = 574;
+    last_ = kResetLast;
     ticks_ = 0;
     phase_g_ = 0;
     read_phase_ = false;
@@ -943,7 +948,7 @@ class Bench {
     } else {
       timer_++;
     }
-    last_ = round_period > 1 ? (round_period & 0xffff) - 1 : 0;
+    last_ = last_count(round_period);
     cycle_++;
   }
 
