@@ -1,6 +1,9 @@
-# Tile array proofs on the 3x3x4 instance. The reach tasks must fail: each
-# shows that a message, a root update and late activity can happen at all
-# under the harness assumptions, so the proofs are not vacuous.
+# Tile array proofs on the 3x3x4 instance. handshake assumes the completion
+# lemmas of cpl_lemmas, because a read or contact job loads the message
+# register and only those lemmas show that none meets a pending message. The
+# reach tasks must fail: each shows that a message, a root update and late
+# activity can happen at all under the harness assumptions, so the proofs are
+# not vacuous.
 
 [tasks]
 handshake
@@ -40,7 +43,7 @@ reach_completion: abc bmc3
 [script]
 plugin -i slang
 read_verilog -formal kuf_formal_clock.v
-handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
+handshake: read_slang -I. -DKUF_FORMAL_HANDSHAKE -DKUF_FORMAL_COMPLETION -DKUF_FORMAL_LEMMAS kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
 root: read_slang -I. -DKUF_FORMAL_ROOT kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
 completion_tree: read_slang -I. -DKUF_FORMAL_COMPLETION_TREE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal
 reach_message: read_slang -I. -DKUF_FORMAL_REACH_MESSAGE kuf_clock_gate.v kuf_link_slice.v kuf_tile_link.v kuf_boundary_cell.v kuf_tile_select.v kuf_tile_update.v kuf_tile.v kuf_cmd_tree.v kuf_or_tree.v kuf_min_tree.v kuf_token_tree.v kuf_tile_decode.v kuf_tile_array.v kuf_formal_rules.sv kuf_array_formal.sv --top kuf_array_formal

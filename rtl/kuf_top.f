@@ -24,6 +24,7 @@ rtl/array/kuf_token_tree.v
 rtl/array/kuf_tile_decode.v
 rtl/array/kuf_tile_array.v
 rtl/peel/kuf_peel_cam.v
+rtl/peel/kuf_peel_neighbour.v
 rtl/peel/kuf_peel_reverse.v
 rtl/peel/kuf_peel.v
 rtl/commit/kuf_commit.v

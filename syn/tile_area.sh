@@ -6,9 +6,6 @@ out=${1:-$root/build/tile_area}
 libsrc=${ASAP7_LIB:-/opt/orfs/flow/platforms/asap7/lib/NLDM}
 libdir=${TILE_LIB_DIR:-$out/lib}
 limit=1500
-# The weighted tile misses the limit (see the README's known issues). A count
-# at or under the recorded miss passes with a warning, anything above it fails.
-known_miss=1580
 store_bits=$((34 * 24))
 mkdir -p "$out" "$libdir"
 for kind in SIMPLE AO OA INVBUF; do
@@ -24,9 +21,5 @@ scope=$(awk '$3 == "$scopeinfo" { n = $1 } END { print n + 0 }' "$out/tile_stat.
 logic=$((cells - scope - store_bits))
 echo "tile-area: $cells mapped cells, $scope scope markers, $store_bits store flops excluded, $logic tile logic cells (limit $limit)"
 [ "$logic" -le "$limit" ] && exit 0
-if [ "$logic" -le "$known_miss" ]; then
-  echo "tile-area: KNOWN ISSUE, over the limit of $limit by $((logic - limit)) cells (recorded miss $known_miss)"
-  exit 0
-fi
-echo "tile-area: over the limit and above the recorded miss of $known_miss"
+echo "tile-area: over the limit of $limit by $((logic - limit)) cells"
 exit 2

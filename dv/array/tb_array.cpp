@@ -71,7 +71,6 @@ int max_distance_of_array() {
 const int CMD_NOP = 0;
 const int CMD_LOAD = 1;
 const int CMD_MERGE = 2;
-const int CMD_ODD = 3;
 const int CMD_GROW = 4;
 const int CMD_PEEL = 5;
 const int ACC_READ = 0;
@@ -164,9 +163,10 @@ class Bench {
         return false;
       }
       if (!odd) break;
+
+      // One GROW floods the odd flag and grows, which ends in the state of
+      // the model's ODD and GROW phases run in turn
       model.odd();
-      if (!phase(CMD_ODD)) return false;
-      if (!compare(model, "ODD")) return false;
       model.grow();
       if (!phase(CMD_GROW)) return false;
       if (!compare(model, "GROW")) return false;
@@ -188,6 +188,7 @@ class Bench {
 
   int growth_steps() const { return growth_steps_; }
   long peel_edges() const { return peel_edges_; }
+  long contact_passes() const { return contact_passes_; }
   uint64_t cycle() const { return cycle_; }
 
  private:
@@ -318,7 +319,7 @@ class Bench {
     const uint64_t issued = cycle_;
     last_command_ = issued;
     step();
-    static const char* names[] = {"NOP", "LOAD", "MERGE", "ODD", "GROW", "PEEL"};
+    static const char* names[] = {"NOP", "LOAD", "MERGE", "code 3", "GROW", "PEEL"};
     if (verbose_) {
       std::printf("  %s issued at cycle %llu\n", names[code], static_cast<unsigned long long>(issued));
       std::fflush(stdout);
@@ -471,46 +472,104 @@ class Bench {
     return ok;
   }
 
-  bool check_min(const kuf::WindowDecoder& model) {
-    for (int mode : {MIN_DEFECT, MIN_BOUNDARY}) {
-      int want_layer = -1;
-      int want_tile = -1;
-      for (int l = 0; l < model.spec().layers && want_layer < 0; ++l) {
-        if (mode == MIN_DEFECT && l >= model.spec().commit_layers) break;
-        for (int t = 0; t < kuf::kTiles; ++t) {
-          if (!model.geometry().in_code(t)) continue;
-          bool hit = false;
-          if (mode == MIN_DEFECT) {
-            hit = (model.word(l, t) >> kuf::kWordDefect) & 1;
-          } else {
-            for (int port = 0; port < kuf::kPorts; ++port) {
-              hit = hit || (model.role(l, t, port) == kuf::kRoleBoundary &&
-                            model.fully_grown(l, t, port));
-            }
-          }
-          if (hit) {
-            want_layer = l;
-            want_tile = array_tile(t);
-            break;
+  // Vertex-layers whose boundary-role ports hold a full bit, which the
+  // contact pass copies into parity
+  static std::vector<uint8_t> contacts_of(const kuf::WindowDecoder& model) {
+    const int layers = model.spec().layers;
+    std::vector<uint8_t> contact(static_cast<size_t>(layers) * kuf::kTiles, 0);
+    for (int l = 0; l < layers; ++l) {
+      for (int t = 0; t < kuf::kTiles; ++t) {
+        for (int port = 0; port < kuf::kPorts; ++port) {
+          if (model.role(l, t, port) == kuf::kRoleBoundary && model.fully_grown(l, t, port)) {
+            contact[l * kuf::kTiles + t] = 1;
           }
         }
       }
-      top_->min_mode = mode;
-      for (int i = 0; i < ACC_LATENCY + PIPE_DEPTH + MIN_DEPTH + 4; ++i) step();
-      const bool valid = top_->min_valid;
-      if (valid != (want_layer >= 0) ||
-          (valid && (static_cast<int>(top_->min_layer) != want_layer ||
-                     static_cast<int>(top_->min_tile) != want_tile))) {
-        fail("min tree mode %d: expected valid %d layer %d tile %d, seen valid %d layer %d "
-             "tile %d",
-             mode, want_layer >= 0, want_layer, want_tile, valid, top_->min_layer,
-             top_->min_tile);
-        top_->min_mode = MIN_DEFECT;
-        return false;
+    }
+    return contact;
+  }
+
+  // First unvisited vertex-layer of a min tree list, in the tree's order of
+  // layer then array tile. Parity is clear in every loaded layer after the
+  // last MERGE, so it holds exactly the contacts once the pass has run.
+  static bool expected_min(const kuf::WindowDecoder& model, int mode,
+                           const std::vector<uint8_t>& visited,
+                           const std::vector<uint8_t>* contact, int* layer, int* tile) {
+    const int layers = mode == MIN_DEFECT ? model.spec().commit_layers : model.spec().layers;
+    for (int l = 0; l < layers; ++l) {
+      for (int t = 0; t < kuf::kTiles; ++t) {
+        const int v = l * kuf::kTiles + t;
+        if (!model.geometry().in_code(t) || visited[v]) continue;
+        const bool parity = contact && (*contact)[v];
+        const bool defect = (model.word(l, t) >> kuf::kWordDefect) & 1;
+        if (parity || (mode == MIN_DEFECT && defect)) {
+          *layer = l;
+          *tile = t;
+          return true;
+        }
       }
     }
-    top_->min_mode = MIN_DEFECT;
+    return false;
+  }
+
+  // Samples the min tree once it has settled from the last access and
+  // compares it with the expected entry
+  bool check_sample(const kuf::WindowDecoder& model, int mode, const std::vector<uint8_t>& visited,
+                    const std::vector<uint8_t>* contact, const char* what, int* layer,
+                    int* tile, bool* valid) {
+    int want_layer = -1;
+    int want_tile = -1;
+    const bool want = expected_min(model, mode, visited, contact, &want_layer, &want_tile);
+    top_->min_mode = mode;
+    for (int i = 0; i < ACC_LATENCY + PIPE_DEPTH + MIN_DEPTH + 4; ++i) step();
+    *valid = top_->min_valid;
+    const int array_index = top_->min_tile;
+    *layer = top_->min_layer;
+    *tile = (array_index / ARRAY_SLOTS) * kuf::kSlots + array_index % ARRAY_SLOTS;
+    if (*valid != want || (want && (*layer != want_layer || array_index != array_tile(want_tile)))) {
+      fail("%s: min tree %s expected valid %d layer %d tile %d, seen valid %d layer %d tile %d",
+           what, mode == MIN_DEFECT ? "DEFECT" : "BOUNDARY", want, want_layer,
+           want ? array_tile(want_tile) : -1, *valid, *layer, array_index);
+      return false;
+    }
     return true;
+  }
+
+  // Straight after PEEL: the DEFECT list holds the commit-region defects, and
+  // the BOUNDARY list is empty until the contact pass
+  bool check_min(const kuf::WindowDecoder& model) {
+    const std::vector<uint8_t> none(static_cast<size_t>(model.spec().layers) * kuf::kTiles, 0);
+    int layer = 0;
+    int tile = 0;
+    bool valid = false;
+    const bool ok = check_sample(model, MIN_DEFECT, none, nullptr, "PEEL", &layer, &tile, &valid) &&
+                    check_sample(model, MIN_BOUNDARY, none, nullptr, "PEEL before the contact pass",
+                                 &layer, &tile, &valid);
+    top_->min_mode = MIN_DEFECT;
+    return ok;
+  }
+
+  // Load beats for layers 0 to layers - 1 on consecutive cycles, as the
+  // peeling engine drives them. The defect and erasure lanes carry random
+  // values, which a contact beat must ignore.
+  void contact_pass() {
+    std::uniform_int_distribution<int> bit(0, 1);
+    for (int layer = 0; layer < layers_; ++layer) {
+      clear_wide(top_->load_defect);
+      clear_wide(top_->load_erasure);
+      for (int t = 0; t < ARRAY_TILES; ++t) {
+        if (bit(rng_)) set_wide(top_->load_defect, t);
+      }
+      for (int p = 0; p < (ARRAY_ROWS - 1) * ARRAY_DATA_COLS; ++p) {
+        if (bit(rng_)) set_wide(top_->load_erasure, p);
+      }
+      top_->load_valid = 1;
+      top_->load_layer = layer;
+      step();
+    }
+    clear_wide(top_->load_defect);
+    clear_wide(top_->load_erasure);
+    ++contact_passes_;
   }
 
   std::unique_ptr<Vkuf_tile_array> top_;
@@ -523,6 +582,7 @@ class Bench {
   bool end_odd_ = false;
   int layers_ = 0;
   uint64_t last_command_ = 0;
+  long contact_passes_ = 0;
 
  public:
   bool skip_peel_ = false;
@@ -560,25 +620,27 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
     bool defect;
   };
   const kuf::Geometry& geometry = model.geometry();
-  const int settle = ACC_LATENCY + PIPE_DEPTH + MIN_DEPTH + 4;
+  const int layers = model.spec().layers;
   std::vector<kuf::PeelEdge> edges;
-  auto sample_min = [&](int mode, int& layer, int& tile) {
-    top_->min_mode = mode;
-    for (int i = 0; i < settle; ++i) step();
-    if (!top_->min_valid) return false;
-    layer = top_->min_layer;
-    const int array_index = top_->min_tile;
-    tile = (array_index / ARRAY_SLOTS) * kuf::kSlots + array_index % ARRAY_SLOTS;
-    return true;
+  std::vector<uint8_t> visited(static_cast<size_t>(layers) * kuf::kTiles, 0);
+  const std::vector<uint8_t> contact = contacts_of(model);
+  const std::vector<uint8_t>* parity = nullptr;
+  auto mark = [&](int layer, int tile) {
+    if (layer >= 0 && layer < layers) visited[layer * kuf::kTiles + tile] = 1;
+  };
+  auto sample_min = [&](int mode, const char* what, int& layer, int& tile, bool& valid) {
+    return check_sample(model, mode, visited, parity, what, &layer, &tile, &valid);
   };
   for (int clusters = 0;; ++clusters) {
-    if (clusters > model.spec().layers * kuf::kTiles) {
+    if (clusters > layers * kuf::kTiles) {
       fail("peel: min tree never runs dry");
       return false;
     }
     int layer = 0;
     int tile = 0;
-    if (!sample_min(MIN_DEFECT, layer, tile)) break;
+    bool valid = false;
+    if (!sample_min(MIN_DEFECT, "peel", layer, tile, valid)) return false;
+    if (!valid) break;
     Response start;
     if (!single_access(ACC_READ, layer, tile, &start)) return false;
     const uint32_t root = start.word & kuf::kWordRootMask;
@@ -590,14 +652,40 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
       const int root_tile = (index / ARRAY_SLOTS) * kuf::kSlots + index % ARRAY_SLOTS;
       Response r;
       if (!single_access(ACC_READ_MARK, root_layer, root_tile, &r)) return false;
+      mark(root_layer, root_tile);
       list.push_back({root_layer, root_tile, -1, -1, ((r.word >> kuf::kWordDefect) & 1) != 0});
     } else {
+      // Only one cluster has the boundary root, so the pass runs once
+      if (parity) {
+        fail("peel: second cluster with the boundary root at layer %d tile %d", layer, tile);
+        return false;
+      }
       list.push_back({-1, -1, -1, -1, false});
+      contact_pass();
+      parity = &contact;
+
+      // Until the contacts are marked the DEFECT list holds them too
+      int seen_layer = 0;
+      int seen_tile = 0;
+      bool seen = false;
+      if (!sample_min(MIN_DEFECT, "peel after the contact pass", seen_layer, seen_tile, seen)) {
+        return false;
+      }
       int child_layer = 0;
       int child_tile = 0;
-      while (sample_min(MIN_BOUNDARY, child_layer, child_tile)) {
+      size_t gathered = 0;
+      for (;;) {
+        if (!sample_min(MIN_BOUNDARY, "peel gather", child_layer, child_tile, seen)) return false;
+        if (!seen) break;
         Response r;
         if (!single_access(ACC_READ_MARK, child_layer, child_tile, &r)) return false;
+        mark(child_layer, child_tile);
+        ++gathered;
+        if (!((r.word >> kuf::kWordParity) & 1)) {
+          fail("peel: contact vertex at layer %d tile %d read with parity clear", child_layer,
+               child_tile);
+          return false;
+        }
         int port = -1;
         for (int p = 0; p < kuf::kPorts && port < 0; ++p) {
           const bool grown = ((r.role_boundary >> p) & 1) && response_full(r, p);
@@ -613,6 +701,11 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
           fail("peel: min tree BOUNDARY offers a marked vertex again");
           return false;
         }
+      }
+      const size_t contacts = static_cast<size_t>(std::count(contact.begin(), contact.end(), 1));
+      if (gathered != contacts) {
+        fail("peel: gathered %zu contact vertices, the model has %zu", gathered, contacts);
+        return false;
       }
       top_->min_mode = MIN_DEFECT;
     }
@@ -648,6 +741,7 @@ bool Bench::peel_through_bus(const kuf::WindowDecoder& model) {
         }
         Response c;
         if (!single_access(ACC_READ_MARK, child_layer, child_tile, &c)) return false;
+        mark(child_layer, child_tile);
         list.push_back({child_layer, child_tile, static_cast<int>(k), child_port,
                         ((c.word >> kuf::kWordDefect) & 1) != 0});
       }
@@ -820,11 +914,10 @@ std::vector<Case> directed_cases() {
 }
 
 // LOAD straight after a decode with no PEEL, into a window deeper than any
-// since power-up. The layer store starts from random values, and the lone
-// defect's ODD copies the parity column of every layer into the busy column.
-// The first deep window is configured with its LOAD, the second four cycles
-// ahead of it, the way the window manager sets the configuration before it
-// loads.
+// since power-up. The layer store starts from random values, and every layer
+// above the lone defect's window keeps them. The first deep window is
+// configured with its LOAD, the second four cycles ahead of it, the way the
+// window manager sets the configuration before it loads.
 std::vector<Case> no_peel_cases() {
   const int distance = std::min(9, max_distance_of_array());
   const kuf::Geometry g(3);
@@ -967,8 +1060,8 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("test-array: %d cases, %d failed, %d mismatches, %ld edges peeled through the "
-              "access bus\n",
-              cases_run, cases_failed, failures, bench.peel_edges());
+              "access bus, %ld contact passes\n",
+              cases_run, cases_failed, failures, bench.peel_edges(), bench.contact_passes());
   std::printf("%d passed, %d failed\n", cases_run - cases_failed, cases_failed);
 #if VM_COVERAGE
   context->coveragep()->write();

@@ -23,11 +23,13 @@ ARRAY_RUN_ARGS    := +cases=30 +max_distance=9 +max_layers=12
 ARRAY_D5_ARGS     := +cases=30 +max_distance=5 +max_layers=10
 ARRAY_SWEEP_ARGS  := +cases=8 +every_distance +max_distance=17 +max_layers=34
 
-# Known issue, kept out of CI: LOAD issued straight after MERGE, with no PEEL
-# in between, receives parity tokens from unloaded layers. The random run
-# stops at the checker's PEEL rule. The directed case runs on a copy of the
-# checker without that rule (build variant nopeel), so the testbench sees the
-# stale tokens themselves.
+# Known issue, kept out of CI: LOAD issued straight after a decode, with no
+# PEEL in between, receives parity tokens from unloaded layers. The tile
+# redesign that retired ODD (and with it the copy of parity into busy) leaves
+# this unchanged, so the window manager must still issue PEEL first. The
+# random run stops at the checker's PEEL rule. The directed case runs on a
+# copy of the checker without that rule (build variant nopeel), so the
+# testbench sees the stale tokens themselves.
 ARRAY_NO_PEEL_ARGS    := $(ARRAY_RUN_ARGS) +skip_peel
 ARRAY_PARAMS_nopeel   := $(ARRAY_PARAMS_small)
 ARRAY_NO_PEEL_CHECKER := $(ARRAY_BUILD)/nopeel_checker/kuf_array_checker.sv

@@ -136,9 +136,12 @@ module kuf_array_random_tb;
   int unsigned tokens = 0;
   int unsigned long_waits = 0;
   int unsigned phases = 0;
+  int unsigned contact_passes = 0;
 
   // Ends a phase by the completion rule. Tokens come out on a random ready
-  // and go back as parity toggles, and reads are mixed in at random.
+  // and go back as parity toggles. Reads are mixed in at random only in
+  // PEEL, because a read must not reach a tile that holds a message, push or
+  // token.
   task automatic run_phase(input logic [`KUF_CMD_W-1:0] code);
     int unsigned since;
     int unsigned quiet;
@@ -166,7 +169,7 @@ module kuf_array_random_tb;
         acc_layer = id / TILES;
         acc_tile = id % TILES;
         count_from = since + SETTLE;
-      end else if ($urandom_range(99) < 5) begin
+      end else if (code == `KUF_CMD_PEEL && $urandom_range(99) < 5) begin
         acc_valid = 1'b1;
         acc_op = `KUF_ACC_READ;
         acc_layer = $urandom_range(cfg_layers - 1);
@@ -204,6 +207,7 @@ module kuf_array_random_tb;
     cfg_layers = 6'(1 + $urandom_range(LAYERS - 1));
     cfg_commit_layers = 6'($urandom_range(cfg_layers));
     cfg_final = $urandom_range(1);
+    if (!cfg_final && cfg_commit_layers == cfg_layers) cfg_commit_layers = cfg_layers - 6'd1;
     cfg_time_edges = $urandom_range(1);
     cfg_basis = $urandom_range(1);
     for (int edge_class = 0; edge_class < `KUF_CLASSES; edge_class++)
@@ -241,8 +245,26 @@ module kuf_array_random_tb;
     repeat (2 * SETTLE) next_cycle();
   endtask
 
+  // Load beats after PEEL are contact jobs, sent one a cycle as the peeling
+  // engine does, with random defect and erasure lanes that must be ignored.
+  // The next access waits for the pass to settle, as in the engine, because
+  // the tile checker rejects a read that reaches a tile one cycle after a
+  // contact beat.
+  task automatic contact_pass();
+    for (int layer = 0; layer < cfg_layers; layer++) begin
+      for (int tile = 0; tile < TILES; tile++) load_defect[tile] = $urandom_range(1);
+      for (int bit_index = 0; bit_index < DATA_BITS; bit_index++) load_erasure[bit_index] = $urandom_range(1);
+      load_valid = 1'b1;
+      load_layer = 6'(layer);
+      next_cycle();
+    end
+    contact_passes++;
+    repeat (SETTLE) next_cycle();
+  endtask
+
   task automatic peel_window();
     run_phase(`KUF_CMD_PEEL);
+    if ($urandom_range(1) != 0) contact_pass();
     repeat ($urandom_range(6)) begin
       acc_valid = 1'b1;
       acc_op = ($urandom_range(1) != 0) ? `KUF_ACC_MARK : `KUF_ACC_READ_MARK;
@@ -272,8 +294,6 @@ module kuf_array_random_tb;
       read_window();
       steps = 0;
       while (cpl_odd && steps < 40) begin
-        run_phase(`KUF_CMD_ODD);
-        maybe_rest();
         run_phase(`KUF_CMD_GROW);
         maybe_rest();
         run_phase(`KUF_CMD_MERGE);
@@ -283,8 +303,8 @@ module kuf_array_random_tb;
       end
       peel_window();
     end
-    $display("array random 3x3x4 (link slices %0d, seed %0d): %0d windows, %0d phases, %0d tokens, %0d long rests, %0d cycles",
-             LINK_SLICES, seed, windows, phases, tokens, long_waits, cycle);
+    $display("array random 3x3x4 (link slices %0d, seed %0d): %0d windows, %0d phases, %0d tokens, %0d contact passes, %0d long rests, %0d cycles",
+             LINK_SLICES, seed, windows, phases, tokens, contact_passes, long_waits, cycle);
     $display("  longest activity after the last input %0d cycles (bound %0d), longest wait for a scan %0d cycles (bound %0d)",
              longest_active, dut.u_array_checker.COMPLETION_BOUND, longest_stall,
              dut.u_array_checker.SCAN_WAIT);

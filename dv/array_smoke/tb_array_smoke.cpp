@@ -30,7 +30,7 @@ static const int ACC_LATENCY = Array::ACC_LATENCY;
 static const int MIN_DEPTH = Array::MIN_DEPTH;
 
 // Encodings from the shared header
-enum { CMD_NOP = 0, CMD_LOAD = 1, CMD_MERGE = 2, CMD_ODD = 3, CMD_GROW = 4, CMD_PEEL = 5 };
+enum { CMD_NOP = 0, CMD_LOAD = 1, CMD_MERGE = 2, CMD_GROW = 4, CMD_PEEL = 5 };
 enum { ACC_READ = 0, ACC_MARK = 1, ACC_READ_MARK = 2, ACC_TOGGLE_PAR = 3 };
 enum { PORT_NW = 0, PORT_NE = 1, PORT_SW = 2, PORT_SE = 3, PORT_UP = 4, PORT_DOWN = 5 };
 
@@ -174,7 +174,7 @@ class Bench {
   int token_stall = 0;
 
   bool run_phase(int code, int watchdog = 4000) {
-    if (code == CMD_MERGE || code == CMD_ODD || code == CMD_GROW) decoding = true;
+    if (code == CMD_MERGE || code == CMD_GROW) decoding = true;
     if (code == CMD_PEEL) decoding = false;
     top->cmd_valid = 1;
     top->cmd_code = code;
@@ -226,7 +226,6 @@ class Bench {
         CHECK(false, "growth did not end");
         return -1;
       }
-      if (!run_phase(CMD_ODD)) return -1;
       if (!run_phase(CMD_GROW)) return -1;
       steps++;
       if (!run_phase(CMD_MERGE)) return -1;
@@ -282,6 +281,29 @@ class Bench {
           response.role_edge, response.role_boundary);
   }
 
+  // Load beats for every layer of the window, one a cycle, as the peeling
+  // engine sends them after PEEL. The lanes hold ones, which a contact beat
+  // must ignore.
+  void contact_pass(int layers) {
+    for (int layer = 0; layer < layers; layer++) {
+      for (int tile = 0; tile < TILES; tile++) set_bit(top->load_defect, tile, true);
+      for (int bit = 0; bit < (ROWS - 1) * DATA_COLS; bit++) set_bit(top->load_erasure, bit, true);
+      top->load_valid = 1;
+      top->load_layer = layer;
+      step();
+    }
+    clear_all(top->load_defect);
+    clear_all(top->load_erasure);
+  }
+
+  void expect_parity(int layer, int tile, int parity, int busy, const char* what) {
+    Response response = access(ACC_READ, layer, tile);
+    Word w = split_word(response.word);
+    CHECK(w.parity == parity && w.busy == busy,
+          "%s: layer %d tile %d expected parity %d busy %d, seen parity %d busy %d", what, layer,
+          tile, parity, busy, w.parity, w.busy);
+  }
+
   // The min tree settles a fixed time after a mark lands
   void settle_min(int mode) {
     top->min_mode = mode;
@@ -334,6 +356,10 @@ static void scenario_pair(Bench& bench) {
   bench.expect_edges(0, t3, 0, tile3, (1 << PORT_NW) | (1 << PORT_SW), "pair");
   bench.expect_min(0, true, 0, t0, "pair first defect");
   bench.expect_min(1, false, 0, 0, "pair no boundary vertex");
+  bench.contact_pass(config.layers);
+  bench.expect_min(1, false, 0, 0, "pair no contact");
+  bench.expect_min(0, true, 0, t0, "pair first defect after the contact pass");
+  bench.expect_parity(0, t0, 0, 0, "pair after the contact pass");
   bench.access(ACC_MARK, 0, t0);
   bench.expect_min(0, true, 0, t3, "pair after mark of the first defect");
   bench.expect_edges(0, t3, 1 << PORT_NE, tile3, (1 << PORT_NW) | (1 << PORT_SW), "pair after mark");
@@ -383,10 +409,52 @@ static void scenario_boundary(Bench& bench) {
   bench.expect_word(0, tile_at(2, 0), vertex_id(0, tile_at(2, 0)), 0, 0, 0, 0, "boundary");
   bench.expect_quiet("boundary");
   bench.run_phase(CMD_PEEL);
-  bench.expect_min(1, true, 0, 0, "boundary vertex");
   bench.expect_min(0, true, 0, 0, "boundary defect");
+  bench.expect_min(1, false, 0, 0, "boundary before the contact pass");
+  bench.expect_parity(0, 0, 0, 0, "boundary before the contact pass");
+
+  // Tile 0 alone holds a full boundary port (SE)
+  bench.contact_pass(config.layers);
+  bench.expect_min(1, true, 0, 0, "boundary vertex");
+  bench.expect_min(0, true, 0, 0, "boundary defect after the contact pass");
+  bench.expect_parity(0, 0, 1, 0, "boundary contact");
+  bench.expect_parity(0, tile_at(1, 0), 0, 0, "boundary no contact");
+  bench.expect_word(0, tile_at(1, 0), 0, 1 << PORT_NE, 0, 0, 0, "boundary after the contact pass");
   bench.access(ACC_MARK, 0, 0);
   bench.expect_min(1, false, 0, 0, "boundary vertex visited");
+  bench.expect_min(0, false, 0, 0, "boundary all visited");
+  bench.expect_quiet("boundary peel");
+}
+
+// Distance 3, time edges, three layers of an open window, time weight 1 and
+// every other weight 7: a lone defect on tile 0 of the top layer fills its
+// open time boundary and its time edge down in one step. The contact pass
+// sets parity on the top layer only, which lies above the commit region, and
+// a mark in the middle layer leaves the BOUNDARY list alone.
+static void scenario_time_boundary(Bench& bench) {
+  Config config{3, 3, 2, 0, 1, 0, {7, 7, 1, 7}};
+  const int t0 = tile_at(0, 0);
+  bench.tokens_seen.clear();
+  bench.load(config, {{}, {}, {t0}});
+  int steps = bench.decode();
+  CHECK(steps == 1, "time boundary: growth steps expected 1, seen %d", steps);
+  bench.expect_word(2, t0, 0, (1 << PORT_UP) | (1 << PORT_DOWN), 1, 1, 0, "time boundary");
+  bench.expect_word(1, t0, 0, 1 << PORT_UP, 0, 0, 0, "time boundary");
+  bench.expect_quiet("time boundary");
+  bench.run_phase(CMD_PEEL);
+  bench.expect_min(0, false, 0, 0, "time boundary no commit defect");
+  bench.expect_min(1, false, 0, 0, "time boundary before the contact pass");
+  bench.contact_pass(config.layers);
+  bench.expect_min(1, true, 2, t0, "time boundary vertex");
+  bench.expect_min(0, false, 0, 0, "time boundary contact above the commit region");
+  bench.expect_parity(2, t0, 1, 0, "time boundary contact");
+  bench.expect_parity(1, t0, 0, 0, "time boundary layer below");
+  bench.access(ACC_MARK, 1, t0);
+  bench.expect_min(1, true, 2, t0, "time boundary after a mark below");
+  Response marked = bench.access(ACC_READ_MARK, 2, t0);
+  CHECK(split_word(marked.word).parity == 1, "time boundary: READ_MARK lost the contact parity");
+  bench.expect_min(1, false, 0, 0, "time boundary vertex visited");
+  bench.expect_quiet("time boundary peel");
 }
 
 // Distance 3, time edges, two layers of a closed window: events on both
@@ -486,6 +554,7 @@ int main(int argc, char** argv) {
   } else {
     scenario_pair(bench);
     scenario_boundary(bench);
+    scenario_time_boundary(bench);
   }
   bench.token_stall = 40;
   scenario_pair(bench);

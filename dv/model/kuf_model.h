@@ -255,7 +255,9 @@ struct WindowResult {
   int odd_phases = 0;
 };
 
-// Decodes one window with exactly the phase sequence of the array
+// Decodes one window phase by phase. The array's GROW phase spreads the odd
+// flag and grows in one pass, which is odd() followed by grow() here, so the
+// words after the array's GROW are the state after grow().
 class WindowDecoder {
  public:
   explicit WindowDecoder(const WindowSpec& spec, bool keep_phases = true);
@@ -263,7 +265,7 @@ class WindowDecoder {
   WindowDecoder(const WindowSpec& spec, std::shared_ptr<const Geometry> geometry,
                 bool keep_phases = true);
 
-  // Full sequence: LOAD, then MERGE (ODD, GROW, MERGE)* , PEEL, commit
+  // Full sequence: LOAD, then MERGE (odd and grow, MERGE)* , PEEL, commit
   void run();
 
   // Single steps, in the order run() calls them

@@ -1,8 +1,9 @@
 // Peeling engine testbench
 //
-// The engine runs against a C++ stand-in of the array's access bus and min
-// tree. Every window's edge stream is compared with a plain BFS written from
-// the specification, and model-grown windows also with the reference model.
+// The engine runs against a C++ stand-in of the array's access bus, contact
+// beats and min tree. Every window's edge stream is compared with a plain BFS
+// written from the specification, and model-grown windows also with the
+// reference model.
 
 #include <verilated.h>
 #if VM_COVERAGE
@@ -158,6 +159,15 @@ struct Window {
   bool grown(int v, int port) const {
     int far = -1;
     return role(v, port, &far) != kOff && full_bit(v, port) != 0;
+  }
+
+  // What a contact beat writes into the parity bit
+  bool boundary_contact(int v) const {
+    for (int p = 0; p < kPorts; ++p) {
+      int far = -1;
+      if (role(v, p, &far) == kBoundary && full_bit(v, p)) return true;
+    }
+    return false;
   }
 
   // Weight slot of a port in the tile frame
@@ -400,7 +410,9 @@ std::vector<Edge> reference_peel(const Window& w, int* clusters, PeelStats* stat
   return edges;
 }
 
-// Stand-in for the array's access bus and min tree, and the edge sink
+// Stand-in for the array's access bus, contact beats and min tree, and the
+// edge sink. Parity is clear in every loaded layer at peel start, and only a
+// contact beat sets it, so BOUNDARY-mode results exist only after the pass.
 class Bench {
  public:
   enum MarkLag { kLagWorst, kLagFast, kLagRandom };
@@ -435,6 +447,7 @@ class Bench {
     marks_.clear();
     responses_.clear();
     edges_.clear();
+    clear_contacts();
     clusters_ = 0;
     done_ = false;
     end_seen_ = false;
@@ -463,7 +476,13 @@ class Bench {
     }
 
     int expected_clusters = 0;
-    const std::vector<Edge> expected = reference_peel(w, &expected_clusters);
+    PeelStats stats;
+    const std::vector<Edge> expected = reference_peel(w, &expected_clusters, &stats);
+    if (contact_passes_ != stats.boundary_passes) {
+      *error = "contact passes " + std::to_string(contact_passes_) + ", expected " +
+               std::to_string(stats.boundary_passes);
+      return false;
+    }
     if (!(expected == edges_)) {
       char buf[256];
       size_t i = 0;
@@ -493,6 +512,7 @@ class Bench {
 
   const std::vector<Edge>& edges() const { return edges_; }
   int clusters() const { return clusters_; }
+  int contact_passes() const { return contact_passes_; }
 
   // Starts a window, resets the engine after some cycles, and checks that it
   // comes back idle and quiet
@@ -506,6 +526,7 @@ class Bench {
     marks_.clear();
     responses_.clear();
     edges_.clear();
+    clear_contacts();
     error_.clear();
     done_ = false;
     end_seen_ = false;
@@ -522,9 +543,12 @@ class Bench {
     top_->rst_n = 1;
     responses_.clear();
     marks_.clear();
+    contact_layer_next_ = -1;
     for (int i = 0; i < 40 && error_.empty(); ++i) {
       step();
-      if (top_->acc_valid || top_->edge_valid || top_->done || top_->cluster) fail("engine active after reset");
+      if (top_->acc_valid || top_->contact_valid || top_->edge_valid || top_->done || top_->cluster) {
+        fail("engine active after reset");
+      }
     }
     if (!error_.empty()) {
       *error = error_;
@@ -545,6 +569,10 @@ class Bench {
   struct Mark {
     uint64_t due;
     int vertex;
+  };
+  struct Contact {
+    uint64_t due;
+    int layer;
   };
   struct MinOut {
     bool valid;
@@ -572,22 +600,51 @@ class Bench {
     ++now_;
   }
 
+  void clear_contacts() {
+    const Window& w = *w_;
+    parity_.assign(w.vertices(), 0);
+    contact_.assign(w.vertices(), 0);
+    for (int v = 0; v < w.vertices(); ++v) contact_[v] = w.boundary_contact(v);
+    contact_sent_.assign(w.layers, 0);
+    contacts_.clear();
+    contact_layer_next_ = -1;
+    contact_passes_ = 0;
+  }
+
+  // Min-tree leaves of one vertex: DEFECT takes defect or parity below the
+  // commit line, BOUNDARY takes parity, both only while unvisited
+  void refresh_candidate(int v) {
+    const Window& w = *w_;
+    if (!in_code(w.d, v % kTiles)) return;
+    const bool open = !visible_[v];
+    if (open && (w.defect[v] || parity_[v]) && v / kTiles < w.commit) {
+      defect_candidates_.insert(v);
+    } else {
+      defect_candidates_.erase(v);
+    }
+    if (open && parity_[v]) {
+      boundary_candidates_.insert(v);
+    } else {
+      boundary_candidates_.erase(v);
+    }
+  }
+
   // Unvisited candidates of each min-tree mode, in ID order
   void build_candidates() {
     const Window& w = *w_;
     defect_candidates_.clear();
     boundary_candidates_.clear();
+    for (int v = 0; v < w.vertices(); ++v) refresh_candidate(v);
+  }
+
+  // Smallest vertex the BOUNDARY tree shows once every beat and mark issued
+  // so far has landed
+  int settled_boundary_min() const {
+    const Window& w = *w_;
     for (int v = 0; v < w.vertices(); ++v) {
-      if (!in_code(w.d, v % kTiles)) continue;
-      if (w.defect[v] && v / kTiles < w.commit) defect_candidates_.insert(v);
-      for (int p = 0; p < kPorts; ++p) {
-        int far = -1;
-        if (w.role(v, p, &far) == kBoundary && w.grown(v, p)) {
-          boundary_candidates_.insert(v);
-          break;
-        }
-      }
+      if (contact_sent_[v / kTiles] && contact_[v] && !marked_[v] && in_code(w.d, v % kTiles)) return v;
     }
+    return -1;
   }
 
   MinOut compute_min(int mode) const {
@@ -604,12 +661,13 @@ class Bench {
     for (int p = 0; p < kFullBits; ++p) full_bits |= static_cast<uint32_t>(w.full_bit(v, p)) << p;
     r.word = w.root[v] | (static_cast<uint32_t>(w.growth[v]) << kWordGrowthLsb) |
              (full_bits << kWordFullLsb) | (static_cast<uint32_t>(w.defect[v]) << kWordDefect) |
+             (static_cast<uint32_t>(parity_[v]) << kWordParity) |
              (static_cast<uint32_t>(visible_[v]) << kWordBusy);
     r.down_full = w.full_bit(v, kDown);
     // Growth and parity are no business of the engine
     if (junk_) {
       r.word ^= static_cast<uint32_t>(rng_() & 7) << kWordGrowthLsb;
-      r.word |= static_cast<uint32_t>(rng_() & 1) << kWordParity;
+      r.word ^= static_cast<uint32_t>(rng_() & 1) << kWordParity;
     }
     for (int p = 0; p < kPorts; ++p) {
       int far = -1;
@@ -647,14 +705,25 @@ class Bench {
     for (size_t i = 0; i < marks_.size();) {
       if (marks_[i].due <= now_) {
         visible_[marks_[i].vertex] = 1;
-        defect_candidates_.erase(marks_[i].vertex);
-        boundary_candidates_.erase(marks_[i].vertex);
+        refresh_candidate(marks_[i].vertex);
         min_dirty_ = true;
         marks_[i] = marks_.back();
         marks_.pop_back();
       } else {
         ++i;
       }
+    }
+
+    // Contact beats land: parity of every vertex of the layer takes its contact
+    while (!contacts_.empty() && contacts_.front().due <= now_) {
+      const int layer = contacts_.front().layer;
+      for (int t = 0; t < kTiles; ++t) {
+        const int v = layer * kTiles + t;
+        parity_[v] = contact_[v];
+        refresh_candidate(v);
+      }
+      min_dirty_ = true;
+      contacts_.pop_front();
     }
 
     // Min tree: mode seen kLatency cycles late, result kMinDepth cycles late
@@ -696,6 +765,27 @@ class Bench {
     // Outputs sampled at the coming edge
     mode_history_.push_back(top_->min_mode);
     if (mode_history_.size() > 64) mode_history_.pop_front();
+    // A beat always lands at the full access latency, the latest the array
+    // allows, so that a sample taken too soon misses it
+    if (top_->contact_valid && top_->rst_n) {
+      const int layer = top_->contact_layer;
+      const int expected = contact_layer_next_ < 0 ? 0 : contact_layer_next_;
+      if (top_->acc_valid) fail("access in the cycle of a contact beat");
+      if (layer != expected || layer >= w.layers) {
+        fail("contact beat for layer " + std::to_string(layer) + ", expected " + std::to_string(expected));
+      } else {
+        contact_sent_[layer] = 1;
+        contacts_.push_back({now_ + kLatency, layer});
+        contact_layer_next_ = layer + 1;
+        if (contact_layer_next_ == w.layers) {
+          contact_layer_next_ = -1;
+          ++contact_passes_;
+        }
+      }
+    } else if (contact_layer_next_ >= 0 && top_->rst_n) {
+      fail("contact pass stops after layer " + std::to_string(contact_layer_next_ - 1));
+    }
+
     if (top_->acc_valid) {
       const int layer = top_->acc_layer;
       const int tile = top_->acc_tile;
@@ -704,6 +794,14 @@ class Bench {
         fail("access outside the window (" + std::to_string(layer) + "," + std::to_string(tile) + ")");
       } else {
         const int v = layer * kTiles + tile;
+        // Only a boundary gather reads and marks in BOUNDARY mode
+        if (op == 2 && top_->min_mode == 1) {
+          const int settled = settled_boundary_min();
+          if (contact_passes_ == 0 || settled != v) {
+            fail("boundary sample " + std::to_string(v + 1) + " before the contact pass settled (settled " +
+                 std::to_string(settled + 1) + ")");
+          }
+        }
         if (op == 1 || op == 2) {
           if (marked_[v]) fail("vertex " + std::to_string(v + 1) + " marked twice");
           marked_[v] = 1;
@@ -745,6 +843,12 @@ class Bench {
   std::vector<uint8_t> visible_;
   std::vector<uint8_t> marked_;
   std::vector<Mark> marks_;
+  std::vector<uint8_t> parity_;
+  std::vector<uint8_t> contact_;
+  std::vector<uint8_t> contact_sent_;
+  std::deque<Contact> contacts_;
+  int contact_layer_next_ = -1;
+  int contact_passes_ = 0;
   std::set<int> defect_candidates_;
   std::set<int> boundary_candidates_;
   std::deque<Response> responses_;
@@ -899,6 +1003,15 @@ std::vector<Window> directed_windows() {
   w.grow_edge(3, 17, kUp);
   w.grow_edge(3, 17, 2);
   w.defect[3 * kTiles + 25] = 1;
+  w.compute_roots();
+  out.push_back(w);
+
+  // The only contact vertex sits on the open time boundary of the top layer,
+  // so its beat is the last of the pass: a skipped pass, or a gather that
+  // samples before that beat has settled, finds no boundary vertex
+  w.setup("contact-top-layer", 5, 6, 3, false, true);
+  for (int l = 0; l < 6; ++l) w.grow_edge(l, 9, kUp);
+  w.defect[9] = 1;
   w.compute_roots();
   out.push_back(w);
 
@@ -1205,6 +1318,8 @@ int main(int argc, char** argv) {
   int windows = 0;
   uint64_t worst_cycles = 0;
 
+  int random_contact = 0;
+  int random_plain = 0;
   auto run_one = [&](const Window& w, double ready, Bench::MarkLag lag, bool junk) {
     uint64_t cycles = 0;
     std::string error;
@@ -1220,6 +1335,7 @@ int main(int argc, char** argv) {
     worst_cycles = std::max(worst_cycles, cycles);
     return true;
   };
+  auto count_pass = [&]() { ++(bench.contact_passes() > 0 ? random_contact : random_plain); };
 
   // Directed clusters under every timing corner
   // The whole-window clusters take two corners only, to keep the run short
@@ -1268,11 +1384,11 @@ int main(int argc, char** argv) {
       std::printf("FAIL seed %d window %s: growth with every weight 2 differs from release 1.0's\n", seed,
                   w.name.c_str());
     }
-    run_one(w, random_ready(), random_lag(), rng() & 1);
+    if (run_one(w, random_ready(), random_lag(), rng() & 1)) count_pass();
   }
   for (int i = 0; i < dense; ++i) {
     const Window w = dense_window(rng, i);
-    run_one(w, random_ready(), random_lag(), rng() & 1);
+    if (run_one(w, random_ready(), random_lag(), rng() & 1)) count_pass();
   }
 
   int model_mismatches = 0;
@@ -1287,6 +1403,7 @@ int main(int argc, char** argv) {
       continue;
     }
     if (!run_one(w, random_ready(), random_lag(), rng() & 1)) continue;
+    count_pass();
     if (!(model_edges == bench.edges()) || model_clusters != bench.clusters()) {
       ++model_mismatches;
       ++failures;
@@ -1294,6 +1411,14 @@ int main(int argc, char** argv) {
                   seed, w.name.c_str(), model_edges.size(), model_clusters, bench.edges().size(),
                   bench.clusters());
     }
+  }
+
+  // Random windows must take both paths, with and without a boundary cluster
+  std::printf("seed %d: random windows with a contact pass %d, without %d\n", seed, random_contact,
+              random_plain);
+  if (grown + dense + model >= 20 && (random_contact == 0 || random_plain == 0)) {
+    ++failures;
+    std::printf("FAIL seed %d: random windows do not cover both paths\n", seed);
   }
 
 #if VM_COVERAGE

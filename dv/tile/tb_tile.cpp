@@ -42,7 +42,7 @@ constexpr int kWatchdog = 20000;
 constexpr int kMaxSteps = 60;
 
 enum Role { kOff = 0, kNeighbour = 1, kBoundary = 2 };
-enum Cmd { kNop = 0, kLoad = 1, kMerge = 2, kOdd = 3, kGrow = 4, kPeel = 5 };
+enum Cmd { kNop = 0, kLoad = 1, kMerge = 2, kGrow = 4, kPeel = 5 };
 enum AccOp { kRead = 0, kMark = 1, kReadMark = 2, kToggle = 3 };
 enum WeightClass { kClassNwse = 0, kClassNesw = 1, kClassTime = 2, kClassBoundary = 3 };
 constexpr int kBusyBit = 23;
@@ -236,25 +236,51 @@ struct Model {
     return false;
   }
 
-  void odd() {
-    std::vector<bool> odd_root(layers * kTiles + 1, false);
+  // GROW floods the odd flag over full edges from every vertex with parity
+  // set and busy clear. A vertex takes the flag only with parity and busy
+  // both clear. Every flagged vertex grows by one (held at 7), fills the
+  // boundary edges its new growth reaches, keeps parity only as its own root
+  // and turns busy.
+  void grow() {
+    std::vector<int> list;
+    std::vector<bool> odd(v.size(), false);
     for (std::size_t u = 0; u < v.size(); ++u)
-      if (v[u].parity && v[u].root == id(u / kTiles, u % kTiles)) odd_root[v[u].root] = true;
-    for (Vertex& x : v) { x.parity = x.root != 0 && odd_root[x.root]; x.busy = false; }
+      if (v[u].parity && !v[u].busy) { odd[u] = true; list.push_back(static_cast<int>(u)); }
+    for (std::size_t k = 0; k < list.size(); ++k) {
+      int u = list[k], l = u / kTiles, t = u % kTiles;
+      for (int p = 0; p < 6; ++p) {
+        int fi, fp;
+        if (!full(l, t, p) || !far_end(l, t, p, fi, fp)) continue;
+        if (odd[fi] || v[fi].parity || v[fi].busy) continue;
+        odd[fi] = true;
+        list.push_back(fi);
+      }
+    }
+    for (int u : list) {
+      Vertex& x = v[u];
+      int l = u / kTiles, t = u % kTiles;
+      x.growth = std::min(x.growth + 1, 7);
+      for (int p = 0; p < 5; ++p)
+        if (role(l, t, p) == kBoundary && x.growth >= weight_of(l, t, p)) x.full |= 1 << p;
+      x.parity = x.root == id(l, t);
+      x.busy = true;
+    }
   }
 
-  // Every odd vertex grows by one (saturating at 7) and fills the boundary
-  // edges its new growth reaches
-  void grow() {
-    for (int l = 0; l < layers; ++l)
-      for (int t = 0; t < kTiles; ++t) {
-        Vertex& x = v[index(l, t)];
-        if (!x.parity) continue;
-        x.growth = std::min(x.growth + 1, 7);
-        for (int p = 0; p < 5; ++p)
-          if (role(l, t, p) == kBoundary && x.growth >= weight_of(l, t, p)) x.full |= 1 << p;
-        x.parity = x.root == id(l, t);
-      }
+  // Contact beat after PEEL: parity takes the OR of the boundary-role full bits
+  void contact(int l) {
+    for (int t = 0; t < kTiles; ++t) v[index(l, t)].parity = any_boundary_full(l, t);
+  }
+
+  // Min leaf of a tile in either mode, -1 for none
+  int min_leaf(int mode, int t) const {
+    int limit = mode ? layers : commit;
+    for (int l = 0; l < limit; ++l) {
+      const Vertex& x = v[index(l, t)];
+      bool candidate = mode ? x.parity : (x.defect || x.parity);
+      if (candidate && !x.busy) return l;
+    }
+    return -1;
   }
 
   int word(int u) const {
@@ -432,14 +458,7 @@ class Bench {
     int word, down_full, far_visited, role_edge, role_boundary;
   };
 
-  Response access(int op, int l, int t) {
-    top->acc_valid = 1;
-    top->acc_op = op;
-    top->acc_layer = l;
-    top->acc_tile = t;
-    tick();
-    top->acc_valid = 0;
-    tick();
+  Response current_response() const {
     Response r;
     r.valid = top->resp_valid;
     r.word = top->resp_word;
@@ -450,43 +469,64 @@ class Bench {
     return r;
   }
 
-  void expect_response(const Response& r, int l, int t, bool check_busy, const char* where) {
-    int u = model.index(l, t);
-    int expect = model.word(u);
-    int mask = check_busy ? 0xffffff : 0xffffff & ~(1 << kBusyBit);
-    CHECK(r.valid, "%s: no response for layer %d tile %d", where, l, t);
-    CHECK((r.word & mask) == (expect & mask),
-          "%s: layer %d tile %d word %06x expected %06x", where, l, t, r.word, expect);
-    int edge = 0, boundary = 0, far_visited = 0;
-    for (int p = 0; p < 6; ++p) {
-      int role = model.role(l, t, p);
-      if (role != kOff) edge |= 1 << p;
-      if (role == kBoundary) boundary |= 1 << p;
-      int fi, fp;
-      if (model.far_end(l, t, p, fi, fp) && model.v[fi].busy) far_visited |= 1 << p;
-    }
-    CHECK(r.role_edge == edge, "%s: layer %d tile %d role_edge %02x expected %02x", where, l, t,
-          r.role_edge, edge);
-    CHECK(r.role_boundary == boundary, "%s: layer %d tile %d role_boundary %02x expected %02x",
-          where, l, t, r.role_boundary, boundary);
-    int down_full = l > 0 && (model.v[model.index(l - 1, t)].full >> kPortUp & 1);
-    CHECK(r.down_full == down_full, "%s: layer %d tile %d down_full %d expected %d", where, l, t,
-          r.down_full, down_full);
-    if (check_busy)
-      CHECK(r.far_visited == far_visited, "%s: layer %d tile %d far_visited %02x expected %02x",
-            where, l, t, r.far_visited, far_visited);
+  Response access(int op, int l, int t) {
+    top->acc_valid = 1;
+    top->acc_op = op;
+    top->acc_layer = l;
+    top->acc_tile = t;
+    tick();
+    top->acc_valid = 0;
+    tick();
+    return current_response();
   }
 
-  // odd_check: 0 expects cpl_odd low (between growth phases), 1 expects the
-  // model's odd flag (quiet after MERGE or ODD), 2 skips it (after GROW the
-  // odd roots are busy, and the flag is defined for a quiet tile only)
+  // Response the model gives for a READ of (l, t) issued now
+  Response expected(int l, int t) const {
+    Response e{true, model.word(model.index(l, t)), 0, 0, 0, 0};
+    for (int p = 0; p < 6; ++p) {
+      int role = model.role(l, t, p);
+      if (role != kOff) e.role_edge |= 1 << p;
+      if (role == kBoundary) e.role_boundary |= 1 << p;
+      int fi, fp;
+      if (model.far_end(l, t, p, fi, fp) && model.v[fi].busy) e.far_visited |= 1 << p;
+    }
+    e.down_full = l > 0 && (model.v[model.index(l - 1, t)].full >> kPortUp & 1);
+    return e;
+  }
+
+  void compare(const Response& r, const Response& e, int l, int t, bool check_busy,
+               const char* where) {
+    int mask = check_busy ? 0xffffff : 0xffffff & ~(1 << kBusyBit);
+    CHECK(r.valid, "%s: no response for layer %d tile %d", where, l, t);
+    CHECK((r.word & mask) == (e.word & mask), "%s: layer %d tile %d word %06x expected %06x",
+          where, l, t, r.word, e.word);
+    CHECK(r.role_edge == e.role_edge, "%s: layer %d tile %d role_edge %02x expected %02x", where,
+          l, t, r.role_edge, e.role_edge);
+    CHECK(r.role_boundary == e.role_boundary,
+          "%s: layer %d tile %d role_boundary %02x expected %02x", where, l, t, r.role_boundary,
+          e.role_boundary);
+    CHECK(r.down_full == e.down_full, "%s: layer %d tile %d down_full %d expected %d", where, l,
+          t, r.down_full, e.down_full);
+    if (check_busy)
+      CHECK(r.far_visited == e.far_visited,
+            "%s: layer %d tile %d far_visited %02x expected %02x", where, l, t, r.far_visited,
+            e.far_visited);
+  }
+
+  void expect_response(const Response& r, int l, int t, bool check_busy, const char* where) {
+    compare(r, expected(l, t), l, t, check_busy, where);
+  }
+
+  // odd_check: 0 expects cpl_odd low (outside the growth phases), 1 expects
+  // the model's odd flag (quiet after MERGE), 2 skips it (after GROW the odd
+  // roots are busy, and the flag is sampled after MERGE only)
   void check_all(bool check_busy, const char* where, int odd_check = 1) {
     for (int l = 0; l < model.layers; ++l)
       for (int t = 0; t < kTiles; ++t) expect_response(access(kRead, l, t), l, t, check_busy, where);
     bool odd = false;
     for (int t = 0; t < kTiles; ++t) odd = odd || get_bits(top->cpl_odd, t, 1);
     bool expect_odd = false;
-    for (const Vertex& x : model.v) expect_odd = expect_odd || x.parity;
+    for (const Vertex& x : model.v) expect_odd = expect_odd || (x.parity && !x.busy);
     if (odd_check == 0) expect_odd = false;
     if (odd_check != 2)
       CHECK(odd == expect_odd, "%s: cpl_odd %d expected %d", where, odd, expect_odd);
@@ -497,12 +537,7 @@ class Bench {
     tick();
     tick();
     for (int t = 0; t < kTiles; ++t) {
-      int expect = -1;
-      int limit = mode ? model.layers : model.commit;
-      for (int l = limit - 1; l >= 0; --l) {
-        const Vertex& x = model.v[model.index(l, t)];
-        if ((mode ? model.any_boundary_full(l, t) : x.defect) && !x.busy) expect = l;
-      }
+      int expect = model.min_leaf(mode, t);
       bool valid = get_bits(top->min_valid, t, 1);
       int layer = static_cast<int>(get_bits(top->min_layer, t * 6, 6));
       CHECK(valid == (expect >= 0), "%s: tile %d min_valid %d expected %d", where, t, valid,
@@ -510,6 +545,64 @@ class Bench {
       if (valid && expect >= 0)
         CHECK(layer == expect, "%s: tile %d min_layer %d expected %d", where, t, layer, expect);
     }
+  }
+
+  void settle() {
+    for (int k = 0; k < kWatchdog && tile_active(); ++k) tick();
+    CHECK(!tile_active(), "tiles still active after %d cycles", kWatchdog);
+    tick();
+    tick();
+  }
+
+  // Contact pass as the peeling engine drives it, one beat per layer in
+  // consecutive cycles. The defect and erasure bits of the bus carry noise,
+  // which the tiles must ignore.
+  void contact_pass(std::mt19937& rng, int layers) {
+    for (int l = 0; l < layers; ++l) {
+      top->load_valid = 1;
+      top->load_layer = l;
+      for (int t = 0; t < kTiles; ++t) {
+        set_bit(top->load_defect, t, rng() & 1);
+        for (int p = 0; p < kLinks; ++p) set_bit(top->load_erasure, t * kLinks + p, rng() & 1);
+      }
+      tick();
+      model.contact(l);
+    }
+    top->load_valid = 0;
+    settle();
+  }
+
+  // Back-to-back accesses, one a cycle, each response checked against the
+  // model as it stood when the access was issued. A READ answers two cycles
+  // after issue, so the next access is already in the tile by then.
+  struct Op {
+    int op, layer, tile;
+  };
+
+  void access_burst(const std::vector<Op>& ops, const char* where) {
+    std::vector<Response> expect;
+    for (std::size_t i = 0; i <= ops.size(); ++i) {
+      top->acc_valid = i < ops.size();
+      if (i < ops.size()) {
+        const Op& x = ops[i];
+        top->acc_op = x.op;
+        top->acc_layer = x.layer;
+        top->acc_tile = x.tile;
+        expect.push_back(expected(x.layer, x.tile));
+        Vertex& vertex = model.v[model.index(x.layer, x.tile)];
+        if (x.op == kMark || x.op == kReadMark) vertex.busy = true;
+        if (x.op == kToggle) vertex.parity = !vertex.parity;
+      }
+      tick();
+      if (i == 0) continue;
+      const Op& x = ops[i - 1];
+      Response r = current_response();
+      if (x.op == kRead || x.op == kReadMark)
+        compare(r, expect[i - 1], x.layer, x.tile, true, where);
+      else
+        CHECK(!r.valid, "%s: op %d on layer %d tile %d answered", where, x.op, x.layer, x.tile);
+    }
+    top->acc_valid = 0;
   }
 
   // Full growth against the model, then the peeling accesses
@@ -520,17 +613,42 @@ class Bench {
     check_all(true, "merge");
   }
 
-  // One growth step: ODD, GROW and MERGE, each checked against the model
+  // One growth step: GROW and MERGE, each checked against the model
   void step() {
-    run_phase(kOdd);
-    model.odd();
-    check_all(true, "odd");
     run_phase(kGrow);
     model.grow();
-    check_all(false, "grow", 2);
+    check_all(true, "grow", 2);
     run_phase(kMerge);
     model.merge();
     check_all(true, "merge");
+  }
+
+  // Random peeling accesses in bursts of one to four, with the contact pass
+  // after a random number of them
+  void peel_accesses(std::mt19937& rng) {
+    std::uniform_int_distribution<int> pick_layer(0, model.layers - 1);
+    std::uniform_int_distribution<int> pick_tile(0, kTiles - 1);
+    std::uniform_int_distribution<int> pick_length(1, 4);
+    int total = 3 * kTiles;
+    int contact_at = std::uniform_int_distribution<int>(0, total)(rng);
+    bool contacted = false;
+    for (int k = 0; k <= total;) {
+      if (!contacted && k >= contact_at) {
+        contact_pass(rng, model.layers);
+        check_min(0, "peel defect after contact");
+        check_min(1, "peel boundary after contact");
+        contacted = true;
+      }
+      if (k == total) break;
+      std::vector<Op> burst;
+      for (int n = pick_length(rng); n > 0 && k < total; --n, ++k) {
+        int op = static_cast<int>(rng() % 3);
+        burst.push_back({op == 0 ? kMark : (op == 1 ? kReadMark : kRead), pick_layer(rng),
+                         pick_tile(rng)});
+      }
+      access_burst(burst, "peel access");
+      if (rng() & 1) tick();
+    }
   }
 
   int decode(std::mt19937& rng, bool verbose, bool peel = true) {
@@ -543,26 +661,19 @@ class Bench {
     }
     CHECK(!model.any_odd(), "decode still odd after %d growth steps", steps);
     if (verbose) std::printf("  growth steps %d\n", steps);
-    if (!peel) return steps;
+    if (peel) this->peel(rng);
+    return steps;
+  }
 
+  // PEEL with both min modes, the random accesses and the contact pass
+  void peel(std::mt19937& rng) {
     command(kPeel);
-    for (Vertex& x : model.v) x.busy = false;
     check_min(0, "peel defect");
     check_min(1, "peel boundary");
-    std::uniform_int_distribution<int> pick_layer(0, model.layers - 1);
-    std::uniform_int_distribution<int> pick_tile(0, kTiles - 1);
-    for (int k = 0; k < 3 * kTiles; ++k) {
-      int l = pick_layer(rng), t = pick_tile(rng);
-      int op = (k % 3 == 0) ? kMark : (k % 3 == 1 ? kReadMark : kRead);
-      Response r = access(op, l, t);
-      if (op != kMark) expect_response(r, l, t, true, "peel access");
-      else CHECK(!r.valid, "MARK answered");
-      if (op != kRead) model.v[model.index(l, t)].busy = true;
-    }
+    peel_accesses(rng);
     check_min(0, "peel defect after marks");
     check_min(1, "peel boundary after marks");
     check_all(true, "peel", 0);
-    return steps;
   }
 };
 
@@ -645,7 +756,7 @@ void directed() {
     // Two defects on tiles 2 and 4 meet after one step; root 3 takes the token from 5
     Bench bench(101);
     load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}});
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps == 1, "pair: %d growth steps, expected 1", steps);
     expect_word(bench, 0, 0, 1, 0, 0x00, 0, 0, "pair");
     expect_word(bench, 0, 2, 3, 1, 0x08, 1, 0, "pair");
@@ -655,6 +766,7 @@ void directed() {
     CHECK(!r.down_full && r.role_edge == 0x0f && r.role_boundary == 0x05,
           "pair: tile 2 down_full %d role_edge %02x role_boundary %02x", r.down_full,
           r.role_edge, r.role_boundary);
+    bench.peel(rng);
     std::printf("directed pair: %s\n", failures ? "FAIL" : "ok");
   }
   {
@@ -662,11 +774,12 @@ void directed() {
     int before = failures;
     Bench bench(102);
     load_case(bench, 3, 1, 1, true, false, {{0, 0}});
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps == 2, "lone: %d growth steps, expected 2", steps);
     expect_word(bench, 0, 0, 0, 2, 0x0c, 1, 0, "lone");
     expect_word(bench, 0, 2, 0, 0, 0x02, 0, 0, "lone");
     expect_word(bench, 0, 4, 5, 0, 0x00, 0, 0, "lone");
+    bench.peel(rng);
     std::printf("directed lone: %s\n", failures != before ? "FAIL" : "ok");
   }
   // Time pair on tile 2, in a closed window and then an open one. Closed, the
@@ -678,11 +791,12 @@ void directed() {
     int before = failures;
     Bench bench(closed ? 103 : 104);
     load_case(bench, 3, 2, 1, closed, true, {{0, 2}, {1, 2}});
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps == 1, "%s: %d growth steps, expected 1", name, steps);
     expect_word(bench, 0, 2, 3, 1, 0x10, 1, 0, name);
     expect_word(bench, 1, 2, 3, 1, 0x00, 1, 0, name);
     if (closed) CHECK(bench.access(kRead, 1, 2).down_full, "time pair: layer 1 down_full low");
+    bench.peel(rng);
     std::printf("directed %s: %s\n", name, failures != before ? "FAIL" : "ok");
   }
   if (kLayers >= 2) {
@@ -690,8 +804,9 @@ void directed() {
     int before = failures;
     Bench bench(105);
     load_case(bench, 3, 2, 2, true, true, {{0, 2}, {1, 2}, {1, 4}});
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps >= 2, "odd time chain: %d growth steps, expected at least 2", steps);
+    bench.peel(rng);
     std::printf("directed odd time chain: %s\n", failures != before ? "FAIL" : "ok");
   }
   {
@@ -716,40 +831,50 @@ void directed() {
   }
 }
 
-// Parity cleared on a busy root during ODD (distance 3, one layer). The
-// window manager never toggles outside MERGE, but the tile's access port takes
-// a toggle in any phase, and this is the only way to scan a busy word with
-// clear parity in ODD. Tile 2 holds the defect and an erased edge to tile 4,
-// so MERGE gives one odd cluster with root 3 on tile 2. The toggle in the
-// first cycle after the ODD command lands before the scan reads the word, and
-// the scan must then send nothing, so tile 4 keeps its parity clear.
-void directed_odd_toggle() {
+// Parity cleared on an odd root during GROW before the scan reads it
+// (distance 3, one layer). Tile 2 holds the defect and an erased edge to tile
+// 4, so MERGE gives one odd cluster with root 3 on tile 2. A toggle in the
+// first cycle after the GROW command lands before the scan reads the word, so
+// the root must neither grow nor send ODD, and tile 4 stays ungrown and even.
+// At the later delays the toggle may come after the scan, and then both
+// vertices have grown once. Either way no vertex is left odd.
+void directed_flood_toggle() {
   if (kSlots != 2 || kRows < 4) return;
-  int before = failures;
-  Bench bench(111);
-  load_case(bench, 3, 1, 1, true, false, {{0, 2}}, {{0, 2, 1 << 3}, {0, 4, 1 << 0}});
-  bench.run_phase(kMerge);
-  expect_word(bench, 0, 2, 3, 0, 0x08, 1, 1, "odd toggle, merge");
-  expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "odd toggle, merge");
+  for (int delay = 0; delay < 4; ++delay) {
+    int before = failures;
+    Bench bench(111 + delay);
+    load_case(bench, 3, 1, 1, true, false, {{0, 2}}, {{0, 2, 1 << 3}, {0, 4, 1 << 0}});
+    bench.run_phase(kMerge);
+    expect_word(bench, 0, 2, 3, 0, 0x08, 1, 1, "flood toggle, merge");
+    expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "flood toggle, merge");
 
-  bench.run_phase(kOdd, 3, 0);
-  expect_word(bench, 0, 2, 3, 0, 0x08, 1, 0, "odd toggle");
-  expect_word(bench, 0, 4, 3, 0, 0x01, 0, 0, "odd toggle");
-  for (int t = 0; t < kTiles; ++t) {
-    Bench::Response r = bench.access(kRead, 0, t);
-    CHECK(r.valid && !(r.word >> kBusyBit & 1) && !(r.word >> kParityBit & 1),
-          "odd toggle: tile %d word %06x still busy or odd", t, r.word);
+    bench.run_phase(kGrow, 3, delay);
+    Bench::Response root = bench.access(kRead, 0, 2);
+    Bench::Response far = bench.access(kRead, 0, 4);
+    int grown = static_cast<int>(root.word >> 13 & 7);
+    if (delay == 0) CHECK(grown == 0, "flood toggle, delay 0: root grew to %d", grown);
+    expect_word(bench, 0, 2, 3, grown, 0x08, 1, 0, "flood toggle");
+    expect_word(bench, 0, 4, 3, grown, 0x01, 0, 0, "flood toggle");
+    CHECK((far.word >> kBusyBit & 1) == grown, "flood toggle, delay %d: tile 4 word %06x",
+          delay, far.word);
+    CHECK(!grown || (root.word >> kBusyBit & 1), "flood toggle, delay %d: grown root %06x idle",
+          delay, root.word);
+    for (int t = 0; t < kTiles; ++t) {
+      if (t == 2 || t == 4) continue;
+      Bench::Response r = bench.access(kRead, 0, t);
+      CHECK(r.valid && !(r.word >> kBusyBit & 1) && !(r.word >> kParityBit & 1),
+            "flood toggle: tile %d word %06x busy or odd", t, r.word);
+    }
+    std::printf("directed flood toggle, delay %d: %s\n", delay,
+                failures != before ? "FAIL" : "ok");
   }
-  std::printf("directed odd toggle: %s\n", failures != before ? "FAIL" : "ok");
 }
 
-// Parity cleared on an odd root during GROW (distance 3, two layers). The scan
-// picks a word from the parity column a cycle before it reads it, so a toggle
-// written in between leaves the scan a word with clear parity, which must grow
-// nothing. Tile 2 holds an odd root in each layer. The scan takes layer 0 in
-// the first cycle of GROW and layer 1 two cycles later, and the toggle of the
-// layer 1 root runs at every delay around that second pick. Whichever comes
-// first, that root has either grown once or not at all, and is no longer odd.
+// Parity cleared on an odd root during GROW (distance 3, two layers). Tile 2
+// holds an odd root in each layer, and the toggle of the layer 1 root runs at
+// every delay around the scan that takes it. Whichever comes first, that root
+// has either grown once or not at all, and is no longer odd, while the layer
+// 0 root grows once.
 void directed_grow_toggle() {
   if (kSlots != 2 || kRows < 4 || kLayers < 2) return;
   for (int delay = 0; delay < 6; ++delay) {
@@ -767,8 +892,199 @@ void directed_grow_toggle() {
           delay, r.word);
     CHECK(growth <= 1 && full == 0, "grow toggle, delay %d: growth %d full %02x", delay, growth,
           full);
+    expect_word(bench, 0, 2, 3, 1, 0x00, 1, 1, "grow toggle, layer 0");
     std::printf("directed grow toggle, delay %d: %s\n", delay, failures != before ? "FAIL" : "ok");
   }
+}
+
+// Cycles from one beat or access at the inputs until tile t's min leaf
+// shows want, or -1
+int min_delay(Bench& bench, int t, bool want) {
+  bench.tick();
+  bench.top->load_valid = 0;
+  bench.top->acc_valid = 0;
+  for (int n = 1; n < 20; ++n) {
+    if (static_cast<bool>(get_bits(bench.top->min_valid, t, 1)) == want) return n;
+    bench.tick();
+  }
+  return -1;
+}
+
+// Contact pass after PEEL on the distance-3 corner. Each case decodes without
+// peeling, sends PEEL, checks both min modes, runs the pass and checks every
+// word and both min modes again.
+void contact_case(Bench& bench, std::mt19937& rng, const char* name) {
+  bench.command(kPeel);
+  bench.check_min(0, name);
+  bench.check_min(1, name);
+  bench.contact_pass(rng, bench.model.layers);
+  bench.check_all(true, name, 0);
+  bench.check_min(0, name);
+  bench.check_min(1, name);
+}
+
+void directed_contact() {
+  if (kSlots != 2 || kRows < 4 || kLayers < 2) return;
+
+  {
+    // Lone defect on tile 0 reaches the boundary through its SE port. The
+    // contact beat reaches the min leaf after exactly as many cycles as a
+    // MARK does.
+    int before = failures;
+    std::mt19937 rng(301);
+    Bench bench(301);
+    load_case(bench, 3, 1, 1, true, false, {{0, 0}});
+    bench.decode(rng, false, false);
+    expect_word(bench, 0, 0, 0, 2, 0x0c, 1, 0, "spatial contact");
+    bench.command(kPeel);
+    bench.top->min_mode = 1;
+    bench.settle();
+    CHECK(!get_bits(bench.top->min_valid, 0, 1), "spatial contact: boundary leaf before the pass");
+
+    bench.top->load_valid = 1;
+    bench.top->load_layer = 0;
+    int contact = min_delay(bench, 0, true);
+    bench.model.contact(0);
+    bench.settle();
+    expect_word(bench, 0, 0, 0, 2, 0x0c, 1, 1, "spatial contact");
+    expect_word(bench, 0, 2, 0, 0, 0x02, 0, 0, "spatial contact");
+    bench.check_all(true, "spatial contact", 0);
+    bench.check_min(0, "spatial contact");
+    bench.check_min(1, "spatial contact");
+
+    bench.top->min_mode = 1;
+    bench.tick();
+    bench.tick();
+    bench.top->acc_valid = 1;
+    bench.top->acc_op = kMark;
+    bench.top->acc_layer = 0;
+    bench.top->acc_tile = 0;
+    int mark = min_delay(bench, 0, false);
+    bench.model.v[0].busy = true;
+    CHECK(contact > 0 && contact == mark, "spatial contact: leaf after %d cycles, MARK after %d",
+          contact, mark);
+    bench.check_min(0, "spatial contact, marked");
+    bench.check_min(1, "spatial contact, marked");
+    std::printf("directed contact on a spatial boundary (%d cycles): %s\n", contact,
+                failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // Open time boundary of weight 3 on the top layer of a non-final window.
+    // The layer below holds the same full up bit, but there it is a
+    // neighbour edge, so only the top layer takes the contact.
+    int before = failures;
+    std::mt19937 rng(302);
+    Bench bench(302);
+    load_case(bench, 3, 2, 2, false, true, {{1, 4}}, {}, {7, 7, 3, 7});
+    int steps = bench.decode(rng, false, false);
+    CHECK(steps == 3, "open contact: %d growth steps, expected 3", steps);
+    contact_case(bench, rng, "open contact");
+    expect_word(bench, 1, 4, 0, 3, 0x10, 1, 1, "open contact");
+    expect_word(bench, 0, 4, 0, 0, 0x10, 0, 0, "open contact");
+    std::printf("directed contact on the open time boundary: %s\n",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  // Time pair on tile 4 with time weight 1. In a final window the top layer
+  // has no up edge, so its growth fills nothing and no vertex takes a
+  // contact. In an open window the same growth reaches the open boundary.
+  for (bool final_window : {true, false}) {
+    int before = failures;
+    const char* name = final_window ? "final top layer" : "open top layer";
+    std::mt19937 rng(303 + final_window);
+    Bench bench(303 + final_window);
+    load_case(bench, 3, 2, 2, final_window, true, {{0, 4}, {1, 4}}, {}, {7, 7, 1, 7});
+    int steps = bench.decode(rng, false, false);
+    CHECK(steps == 1, "%s: %d growth steps, expected 1", name, steps);
+    contact_case(bench, rng, name);
+    int root = final_window ? 5 : 0;
+    expect_word(bench, 0, 4, root, 1, 0x10, 1, 0, name);
+    expect_word(bench, 1, 4, root, 1, final_window ? 0x00 : 0x10, 1, !final_window, name);
+    std::printf("directed contact, %s: %s\n", name, failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // Pair on tiles 2 and 4 joined by their neighbour edge: full bits but no
+    // boundary, so no contact
+    int before = failures;
+    std::mt19937 rng(305);
+    Bench bench(305);
+    load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}});
+    bench.decode(rng, false, false);
+    contact_case(bench, rng, "neighbour only");
+    expect_word(bench, 0, 2, 3, 1, 0x08, 1, 0, "neighbour only");
+    expect_word(bench, 0, 4, 3, 1, 0x01, 1, 0, "neighbour only");
+    std::printf("directed contact, neighbour ports only: %s\n",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // The lone tile 0 vertex marked before the pass takes its contact in the
+    // parity bit but stays busy, so neither min mode shows it
+    int before = failures;
+    std::mt19937 rng(306);
+    Bench bench(306);
+    load_case(bench, 3, 1, 1, true, false, {{0, 0}});
+    bench.decode(rng, false, false);
+    bench.command(kPeel);
+    bench.access_burst({{kMark, 0, 0}}, "marked contact");
+    bench.contact_pass(rng, 1);
+    Bench::Response r = bench.access(kRead, 0, 0);
+    CHECK(r.valid && (r.word >> kParityBit & 1) && (r.word >> kBusyBit & 1),
+          "marked contact: word %06x", r.word);
+    bench.check_all(true, "marked contact", 0);
+    bench.check_min(0, "marked contact");
+    bench.check_min(1, "marked contact");
+    CHECK(!get_bits(bench.top->min_valid, 0, 1), "marked contact: tile 0 leaf shown");
+    std::printf("directed contact on a marked vertex: %s\n", failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // After a contact pass, LOAD clears the contact state, so the next load
+    // beats write whole words again, and the new window decodes normally
+    int before = failures;
+    std::mt19937 rng(307);
+    Bench bench(307);
+    load_case(bench, 3, 1, 1, true, false, {{0, 0}});
+    bench.decode(rng, false, false);
+    contact_case(bench, rng, "reload, contact");
+    load_case(bench, 3, 2, 2, true, true, {{0, 2}, {1, 4}}, {{1, 2, 1 << 3}, {1, 4, 1 << 0}});
+    bench.check_all(true, "reload", 0);
+    expect_word(bench, 0, 0, 1, 0, 0x00, 0, 0, "reload");
+    bench.decode(rng, false);
+    std::printf("directed load after a contact pass: %s\n", failures != before ? "FAIL" : "ok");
+  }
+}
+
+// Back-to-back reads of different layers and tiles after a decode, so each
+// response's root and growth must follow its own target, and reads right
+// after a MARK must show it
+void directed_read_burst() {
+  if (kSlots != 2 || kRows < 4 || kLayers < 2) return;
+  int before = failures;
+  std::mt19937 rng(311);
+  Bench bench(311);
+  load_case(bench, 3, 2, 2, false, true, {{0, 0}, {1, 2}, {1, 4}});
+  bench.decode(rng, false, false);
+  bench.command(kPeel);
+  bench.access_burst({{kRead, 0, 0},
+                      {kRead, 1, 2},
+                      {kRead, 0, 2},
+                      {kRead, 1, 4},
+                      {kRead, 1, 0},
+                      {kReadMark, 1, 2},
+                      {kRead, 1, 2},
+                      {kRead, 1, 4},
+                      {kMark, 0, 0},
+                      {kRead, 0, 0},
+                      {kRead, 0, 2},
+                      {kRead, 0, 4},
+                      {kReadMark, 0, 4},
+                      {kRead, 1, 4}},
+                     "read burst");
+  bench.check_all(true, "read burst", 0);
+  std::printf("directed read burst: %s\n", failures != before ? "FAIL" : "ok");
 }
 
 // Weighted cases on the same distance-3 corner. Each decode is checked
@@ -787,7 +1103,7 @@ std::unique_ptr<Bench> run_weight_case(const WeightCase& c, int seed) {
   std::mt19937 rng(seed);
   auto bench = std::make_unique<Bench>(seed);
   load_case(*bench, 3, c.layers, c.layers, c.final_window, c.time_edges, c.defects, {}, c.weights);
-  int steps = bench->decode(rng, false);
+  int steps = bench->decode(rng, false, false);
   CHECK(steps == c.steps, "%s: %d growth steps, expected %d", c.name, steps, c.steps);
   return bench;
 }
@@ -804,6 +1120,8 @@ void check_weight_case(const WeightCase& c, int seed, const char* label, int wei
   std::unique_ptr<Bench> bench = run_weight_case(c, seed);
   for (const GrownWord& x : words)
     expect_word(*bench, x.layer, x.tile, x.root, c.steps, x.full, 1, 0, c.name);
+  std::mt19937 rng(seed);
+  bench->peel(rng);
   bench.reset();
   std::printf("directed %s weight %d: %s\n", label, weight, failures != before ? "FAIL" : "ok");
 }
@@ -835,11 +1153,14 @@ void directed_weights() {
     WeightCase c{"boundary 3", {7, 7, 7, 3}, 1, true, false, {{0, 2}}, 3};
     std::unique_ptr<Bench> bench = run_weight_case(c, 241);
     expect_word(*bench, 0, 2, 0, 3, 0x05, 1, 0, c.name);
+    std::mt19937 rng(241);
+    bench->peel(rng);
     bench.reset();
     WeightCase o{"open boundary 3", {7, 7, 3, 7}, 2, false, true, {{1, 4}}, 3};
     bench = run_weight_case(o, 242);
     expect_word(*bench, 1, 4, 0, 3, 0x10, 1, 0, o.name);
     expect_word(*bench, 0, 4, 0, 0, 0x10, 0, 0, o.name);
+    bench->peel(rng);
     bench.reset();
     std::printf("directed boundary and open time boundary at 3: %s\n",
                 failures != before ? "FAIL" : "ok");
@@ -853,9 +1174,10 @@ void directed_weights() {
     std::mt19937 rng(251);
     Bench bench(251);
     load_case(bench, 5, 1, 1, true, false, {{0, 4}}, {}, kSevens);
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps > 8, "saturation: %d growth steps, expected more than 8", steps);
     expect_word(bench, 0, 4, 0, 7, 0x0f, 1, 0, "saturation");
+    bench.peel(rng);
     std::printf("directed growth saturation: %s\n", failures != before ? "FAIL" : "ok");
   }
 
@@ -899,16 +1221,18 @@ void directed_weights() {
     Bench bench(281);
     load_case(bench, 3, 1, 1, true, false, {{0, 2}, {0, 4}}, {{0, 2, 1 << 3}, {0, 4, 1 << 0}},
               kSevens);
-    int steps = bench.decode(rng, false);
+    int steps = bench.decode(rng, false, false);
     CHECK(steps == 0, "erased edge: %d growth steps, expected 0", steps);
     expect_word(bench, 0, 2, 3, 0, 0x08, 1, 0, "erased edge");
     expect_word(bench, 0, 4, 3, 0, 0x01, 1, 0, "erased edge");
+    bench.peel(rng);
 
     Bench lone(282);
     load_case(lone, 3, 1, 1, true, false, {{0, 2}}, {{0, 2, 1 << 0}}, kSevens);
-    steps = lone.decode(rng, false);
+    steps = lone.decode(rng, false, false);
     CHECK(steps == 0, "erased boundary edge: %d growth steps, expected 0", steps);
     expect_word(lone, 0, 2, 0, 0, 0x01, 1, 0, "erased boundary edge");
+    lone.peel(rng);
     std::printf("directed erased edges under weight 7: %s\n", failures != before ? "FAIL" : "ok");
   }
 }
@@ -927,8 +1251,10 @@ int main(int argc, char** argv) {
   std::printf("tile grid %dx%d, %d layers, %d link slices\n", kRows, kSlots, kLayers, TB_SLICES);
 
   if (!speed) directed();
-  if (!speed) directed_odd_toggle();
+  if (!speed) directed_flood_toggle();
   if (!speed) directed_grow_toggle();
+  if (!speed) directed_contact();
+  if (!speed) directed_read_burst();
   if (!speed) directed_weights();
 
   uint64_t cycles = 0;

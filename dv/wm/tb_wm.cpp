@@ -29,7 +29,7 @@ constexpr int kBufRows = 256;
 constexpr int kBufWords = 8;  // 256 bits as 32-bit words
 constexpr int kSpillBits = kDataBits - 256;  // erasure positions 256..288 in the basis rows
 constexpr int kSmallDistMax = 9;
-constexpr int kCmdLoad = 1, kCmdMerge = 2, kCmdOdd = 3, kCmdGrow = 4, kCmdPeel = 5;
+constexpr int kCmdLoad = 1, kCmdMerge = 2, kCmdGrow = 4, kCmdPeel = 5;
 constexpr int kAccTogglePar = 3;
 constexpr int kBasisX = 0, kBasisZ = 1, kBasisBoth = 2;
 
@@ -307,7 +307,7 @@ class Bench {
   uint64_t epochs_freed_ = 0;
 
   // Array
-  enum class Phase { Idle, Load, Merge, Odd, Grow, Peel };
+  enum class Phase { Idle, Load, Merge, Grow, Peel };
   Phase phase_ = Phase::Idle;
   int prev_cmd_ = 0;
   uint64_t load_cycle_ = 0;
@@ -339,6 +339,13 @@ class Bench {
   // Peel and descriptors
   bool peel_running_ = false;
   uint64_t peel_end_ = 0;
+  // Contact pass of the peeling engine: one beat a layer from contact_start_
+  bool contact_planned_ = false;
+  uint64_t contact_start_ = 0;
+  bool contact_now_ = false;
+  int contact_layer_ = 0;
+  int contact_passes_ = 0;
+  int contact_beats_ = 0;
   bool peel_done_now_ = false;
   bool expect_stat_ = false;
   uint64_t expect_cycles_ = 0;
@@ -427,6 +434,8 @@ class Bench {
     dut_->peel_acc_op = 0;
     dut_->peel_acc_layer = 0;
     dut_->peel_acc_tile = 0;
+    dut_->peel_contact_valid = 0;
+    dut_->peel_contact_layer = 0;
     dut_->desc_ready = 0;
     dut_->sent_valid = 0;
     dut_->sent_stream = 0;
@@ -881,14 +890,9 @@ class Bench {
         }
         phase_ = Phase::Merge;
         break;
-      case kCmdOdd:
-        if (phase_ != Phase::Merge) fail("ODD out of order");
-        if (grows_seen_ >= grow_target_) fail("ODD with no odd root");
-        check_phase_over(now);
-        phase_ = Phase::Odd;
-        break;
       case kCmdGrow:
-        if (phase_ != Phase::Odd) fail("GROW out of order");
+        if (phase_ != Phase::Merge) fail("GROW out of order");
+        if (grows_seen_ >= grow_target_) fail("GROW with no odd root");
         check_phase_over(now);
         grows_seen_++;
         phase_ = Phase::Grow;
@@ -994,10 +998,12 @@ class Bench {
     // The tile's odd flag follows a new phase only after the command tree, a
     // scan turn, the probe and its flag register, and then the completion
     // tree. Until then it shows the opposite value, so a phase that ends too
-    // early reads it wrong.
+    // early reads it wrong. In GROW the flag is not defined and the next
+    // command is MERGE whatever it shows, so there it is random.
     const bool odd = (phase_ == Phase::Merge) && grows_seen_ < grow_target_;
     const bool odd_arrived = now >= last_cmd_cycle_ + kCmdDepth + kCplDepth + 3;
     dut_->cpl_odd = odd_arrived ? odd : !odd;
+    if (phase_ == Phase::Grow) dut_->cpl_odd = uniform() < 0.5;
 
     // Commit takes descriptors with random stalls, and only once the records
     // before them have nearly all left
@@ -1019,11 +1025,22 @@ class Bench {
     // Peeling engine
     dut_->peel_done = 0;
     dut_->peel_acc_valid = 0;
+    dut_->peel_contact_valid = 0;
+    contact_now_ = false;
     if (peel_running_) {
       dut_->peel_acc_valid = uniform() < 0.5;
       dut_->peel_acc_op = pick(0, 2);
       dut_->peel_acc_layer = pick(0, 33);
       dut_->peel_acc_tile = pick(0, kTiles - 1);
+      // A contact pass sends layers 0 to cfg_layers - 1 on consecutive
+      // cycles and no access with them
+      if (contact_planned_ && now >= contact_start_ && now < contact_start_ + cfg_layers_) {
+        contact_now_ = true;
+        contact_layer_ = static_cast<int>(now - contact_start_);
+        dut_->peel_acc_valid = 0;
+        dut_->peel_contact_valid = 1;
+        dut_->peel_contact_layer = contact_layer_;
+      }
       if (now >= peel_end_) {
         dut_->peel_done = 1;
       }
@@ -1080,8 +1097,29 @@ class Bench {
       }
     }
 
+    // Contact beats pass to the load bus unchanged, over the loader's held data
+    if (contact_now_) {
+      contact_beats_++;
+      if (contact_layer_ == 0) contact_passes_++;
+      if (!dut_->load_valid || (int)dut_->load_layer != contact_layer_) {
+        fail("contact beat of layer " + std::to_string(contact_layer_) + " shows load_valid " +
+             std::to_string(dut_->load_valid) + " layer " + std::to_string(dut_->load_layer));
+      } else if (beats_.empty()) {
+        fail("contact beat in a window with no load beat");
+      } else {
+        bool same = true;
+        for (int t = 0; t < kTiles; ++t)
+          same = same && get_bit(dut_->load_defect.data(), t) == (bool)beats_.back().defect[t];
+        for (int n = 0; n < kDataBits; ++n)
+          same = same && get_bit(dut_->load_erasure.data(), n) == (bool)beats_.back().erasure[n];
+        if (!same) fail("load data changed during a contact beat");
+      }
+    } else if (dut_->load_valid && phase_ == Phase::Peel) {
+      fail("load beat in PEEL with no contact beat");
+    }
+
     // Commands and load beats
-    if (dut_->load_valid) {
+    if (dut_->load_valid && !contact_now_) {
       if (phase_ != Phase::Load) fail("load beat outside LOAD");
       Beat beat;
       beat.layer = dut_->load_layer;
@@ -1110,9 +1148,16 @@ class Bench {
       if (!desc_seen_for_window_) fail("peel_start without a descriptor");
       peel_running_ = true;
       peel_end_ = now + pick(2, 60);
+      // Half the windows run a contact pass, some from the first engine cycle
+      contact_planned_ = uniform() < 0.5;
+      if (contact_planned_) {
+        contact_start_ = now + 1 + (uniform() < 0.2 ? 0 : pick(1, 20));
+        peel_end_ = std::max(peel_end_, contact_start_ + cfg_layers_ + pick(0, 10));
+      }
     }
     if (peel_running_ && dut_->peel_done) {
       peel_running_ = false;
+      contact_planned_ = false;
       expect_stat_ = true;
       expect_cycles_ = now - load_cycle_;
       max_decode_ = std::max(max_decode_, expect_cycles_);
@@ -1202,6 +1247,10 @@ class Bench {
                 (unsigned long long)epochs_freed_, (unsigned long long)held_after_release_);
     if (require_multi_epoch && multi_epoch_windows_ == 0)
       fail("no window had rounds of several epochs");
+    std::printf("[%s seed %u] %d contact passes, %d contact beats\n", name_.c_str(), seed_,
+                contact_passes_, contact_beats_);
+    if (decodes_ >= 10 && contact_passes_ == 0)
+      fail("no contact pass in " + std::to_string(decodes_) + " decodes");
     std::printf("[%s seed %u] %d weighted decodes, %d Z decodes with weights of their own, %d "
                 "windows after a change of weights alone\n",
                 name_.c_str(), seed_, weighted_windows_, split_basis_windows_,

@@ -4,11 +4,13 @@
 // Each cycle a two-stage pipeline picks one job (load, access, incoming
 // message, time push or scan), registers it, then reads, updates and writes
 // back the addressed layer word in a single stage, so back-to-back updates of
-// one layer always see each other. Scans start a layer only when every output
-// register is free, so the pipeline never waits on a neighbour. The tile
-// knows nothing of its position: port roles, access selects and the ID base
-// come in on pins from the array, so one netlist serves every position, and
-// so do the four class weights of the window.
+// one layer always see each other. Every bit of a layer word, busy included,
+// changes only through that write, so the store has no per-layer logic but
+// its clock gate. Scans start a layer only when every output register is
+// free, so the pipeline never waits on a neighbour. The tile knows nothing of
+// its position: port roles, access selects and the ID base come in on pins
+// from the array, so one netlist serves every position, and so do the four
+// class weights of the window.
 module kuf_tile #(
     parameter LAYERS = `KUF_LAYERS,
     parameter TILES  = `KUF_TILES
@@ -73,6 +75,7 @@ module kuf_tile #(
   localparam PORTS = `KUF_PORTS;
   localparam GROWTH_W = `KUF_GROWTH_W;
   localparam UP_FULL = `KUF_W_FULL_LSB + `KUF_PORT_UP;
+  localparam FLAGS_LSB = `KUF_W_FULL_LSB;
 
   // Layer write geometry, matching the read in stage 1
   localparam LANE_W = 2;
@@ -83,12 +86,11 @@ module kuf_tile #(
 
   localparam [1:0] PHASE_IDLE = 2'd0;
   localparam [1:0] PHASE_MERGE = 2'd1;
-  localparam [1:0] PHASE_ODD = 2'd2;
   localparam [1:0] PHASE_GROW = 2'd3;
 
   // Registers
   reg  [              1:0] phase_reg;
-  reg  [       LAYERS-1:0] busy_reg;
+  reg                      contact_pass_reg;
 
   reg                      r1_valid_reg;
   reg  [              1:0] r1_source_reg;
@@ -109,7 +111,7 @@ module kuf_tile #(
   reg  [     GROWTH_W-1:0] msg_growth_reg;
 
   reg                      resp_valid_reg;
-  reg  [       WORD_W-1:0] resp_word_reg;
+  reg  [WORD_W-FLAGS_LSB-1:0] resp_flags_reg;
   reg                      resp_down_full_reg;
   reg  [        PORTS-1:0] resp_far_visited_reg;
   reg  [              1:0] resp_time_edge_reg;
@@ -122,15 +124,13 @@ module kuf_tile #(
   reg                      probe_turn_reg;
   reg                      scan_pending_reg;
   reg                      r1_done_reg;
-  reg                      open_full_reg;
-  reg                      open_visited_reg;
 
   // Layer store columns
   wire [LAYERS*WORD_W-1:0] store_flat;
+  wire [       LAYERS-1:0] busy_col;
   wire [       LAYERS-1:0] parity_col;
   wire [       LAYERS-1:0] defect_col;
   wire [       LAYERS-1:0] up_full_col;
-  wire [ LINKS*LAYERS-1:0] full_cols;
   wire [       LAYERS-1:0] layer_write;
   wire [       LAYERS-1:0] r1_select;
   wire [       GROUPS-1:0] group_select;
@@ -150,8 +150,8 @@ module kuf_tile #(
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
       localparam integer LANE = layer % LANES;
 
-      wire                  layer_clk;
-      reg  [`KUF_W_PARITY:0] low_reg;
+      wire              layer_clk;
+      reg  [WORD_W-1:0] word_reg;
 
       kuf_clock_gate u_gate (
           .clk        (clk),
@@ -161,14 +161,14 @@ module kuf_tile #(
       );
 
       always @(posedge layer_clk) begin
-        low_reg <= write_word[`KUF_W_PARITY:0];
+        word_reg <= write_word;
       end
 
-      assign store_flat[layer*WORD_W+:WORD_W] = {busy_reg[layer], low_reg};
-      assign parity_col[layer] = low_reg[`KUF_W_PARITY];
-      assign defect_col[layer] = low_reg[`KUF_W_DEFECT];
-      assign up_full_col[layer] = low_reg[UP_FULL];
-      assign full_cols[layer*LINKS+:LINKS] = low_reg[`KUF_W_FULL_LSB+:LINKS];
+      assign store_flat[layer*WORD_W+:WORD_W] = word_reg;
+      assign busy_col[layer] = word_reg[`KUF_W_BUSY];
+      assign parity_col[layer] = word_reg[`KUF_W_PARITY];
+      assign defect_col[layer] = word_reg[`KUF_W_DEFECT];
+      assign up_full_col[layer] = word_reg[UP_FULL];
       assign r1_select[layer] = group_select[layer/LANES] &&
           (r1_layer_reg[LANE_W-1:0] == LANE[LANE_W-1:0]);
       assign layer_write[layer] = s1_write && r1_select[layer];
@@ -210,12 +210,9 @@ module kuf_tile #(
       .cfg_layers       (cfg_layers),
       .cfg_commit_layers(cfg_commit_layers),
       .cfg_weights      (cfg_weights),
-      .busy_col         (busy_reg),
+      .busy_col         (busy_col),
       .parity_col       (parity_col),
-      .full_cols        (full_cols),
-      .spatial_boundary (spatial_boundary),
-      .open_full        (open_full_reg),
-      .open_visited     (open_visited_reg),
+      .contact_pass     (contact_pass_reg),
       .defect_col       (defect_col),
       .r1_valid         (r1_valid_reg),
       .r1_source        (r1_source_reg),
@@ -290,10 +287,9 @@ module kuf_tile #(
   wire [      PORTS-1:0] send;
   wire                   token;
   wire                   send_kind;
-  wire                   top_layer;
   wire [       ID_W-1:0] root_next;
   wire                   target_read;
-  wire [     WORD_W-1:0] resp_word_next;
+  wire [WORD_W-FLAGS_LSB-1:0] resp_flags_next;
   wire                   resp_down_full_next;
   wire [      PORTS-1:0] resp_far_visited_next;
   wire [            1:0] resp_time_edge_next;
@@ -304,7 +300,7 @@ module kuf_tile #(
       .TILES (TILES)
   ) u_update (
       .store_flat       (store_flat),
-      .busy_col         (busy_reg),
+      .busy_col         (busy_col),
       .up_full_col      (up_full_col),
       .group_select     (group_select),
       .r1_valid         (r1_valid_reg),
@@ -328,7 +324,6 @@ module kuf_tile #(
       .spatial_edge     (spatial_edge),
       .spatial_boundary (spatial_boundary),
       .spatial_neighbour(spatial_neighbour),
-      .top_layer        (top_layer),
       .word             (word),
       .s1_write         (s1_write),
       .write_word       (write_word),
@@ -337,24 +332,12 @@ module kuf_tile #(
       .send_kind        (send_kind),
       .root_next        (root_next),
       .target_read      (target_read),
-      .resp_word        (resp_word_next),
+      .resp_flags       (resp_flags_next),
       .resp_down_full   (resp_down_full_next),
       .resp_far_visited (resp_far_visited_next),
       .resp_time_edge   (resp_time_edge_next),
       .resp_up_boundary (resp_up_boundary_next)
   );
-
-  // Busy column, also written whole by the ODD and PEEL commands
-  wire odd_command = cmd_valid && (cmd_code == `KUF_CMD_ODD);
-  wire peel_command = cmd_valid && (cmd_code == `KUF_CMD_PEEL);
-  wire column_keep = !odd_command && !peel_command;
-
-  // A layer write never meets an ODD or PEEL command, since those arrive with
-  // stage 1 empty (the tile checker asserts it), so neither takes priority.
-  always @(posedge clk) begin
-    busy_reg <= (layer_write & {LAYERS{write_word[`KUF_W_BUSY]}}) | (~layer_write &
-        ((parity_col & {LAYERS{odd_command}}) | (busy_reg & {LAYERS{column_keep}})));
-  end
 
   // Phase
   always @(posedge clk) begin
@@ -363,7 +346,6 @@ module kuf_tile #(
     end else if (cmd_valid) begin
       case (cmd_code)
         `KUF_CMD_MERGE: phase_reg <= PHASE_MERGE;
-        `KUF_CMD_ODD: phase_reg <= PHASE_ODD;
         `KUF_CMD_GROW: phase_reg <= PHASE_GROW;
         `KUF_CMD_LOAD, `KUF_CMD_PEEL: phase_reg <= PHASE_IDLE;
         default: phase_reg <= phase_reg;
@@ -388,12 +370,14 @@ module kuf_tile #(
     end
   end
 
-  // The message register is loaded by scans only, through its own clock gate
+  // The message register is loaded by scans, and by reads of the tile's own
+  // word, whose root and growth it then holds for the response. Reads come
+  // from the peeling engine only, while no message or token is pending.
   wire message_clk;
 
   kuf_clock_gate u_message_gate (
       .clk        (clk),
-      .enable     (r1_valid_reg && (r1_source_reg == SOURCE_SCAN)),
+      .enable     ((r1_valid_reg && (r1_source_reg == SOURCE_SCAN)) || target_read),
       .test_enable(scan_en),
       .gclk       (message_clk)
   );
@@ -418,7 +402,7 @@ module kuf_tile #(
   // the pipeline at the reset edge leaves no response behind.
   always @(posedge clk) begin
     resp_valid_reg <= rst_n && target_read;
-    resp_word_reg <= resp_word_next;
+    resp_flags_reg <= resp_flags_next;
     resp_down_full_reg <= resp_down_full_next;
     resp_far_visited_reg <= resp_far_visited_next;
     resp_time_edge_reg <= resp_time_edge_next;
@@ -460,24 +444,23 @@ module kuf_tile #(
     min_layer_reg <= min_layer_next;
   end
 
-  // Copy of the top layer's up full bit and, from the PEEL command on, of its
-  // visited mark, for the boundary list of the min leaf. Every LOAD writes
-  // the top layer, so like the store they need no reset.
+  // Load beats between PEEL and the next LOAD are contact jobs
   always @(posedge clk) begin
-    if (s1_write && top_layer) begin
-      open_full_reg <= write_word[UP_FULL];
-    end
-    if (peel_command) begin
-      open_visited_reg <= 1'b0;
-    end else if (s1_write && top_layer) begin
-      open_visited_reg <= write_word[`KUF_W_BUSY];
+    if (!rst_n) begin
+      contact_pass_reg <= 1'b0;
+    end else if (cmd_valid && (cmd_code == `KUF_CMD_PEEL)) begin
+      contact_pass_reg <= 1'b1;
+    end else if (cmd_valid && (cmd_code == `KUF_CMD_LOAD)) begin
+      contact_pass_reg <= 1'b0;
     end
   end
 
   assign lo_req = lo_req_reg;
   assign li_ack = li_ack_reg;
   assign resp_valid = resp_valid_reg;
-  assign resp_word = resp_word_reg;
+  assign resp_word = {
+    resp_flags_reg, msg_growth_reg & {GROWTH_W{resp_valid_reg}}, msg_root_reg & {ID_W{resp_valid_reg}}
+  };
   assign resp_down_full = resp_down_full_reg;
   assign resp_far_visited = resp_far_visited_reg;
   assign resp_role_edge = {resp_time_edge_reg, resp_spatial_edge};

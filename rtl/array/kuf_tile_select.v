@@ -16,10 +16,7 @@ module kuf_tile_select #(
     input  wire [ `KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input  wire [               LAYERS-1:0] busy_col,
     input  wire [               LAYERS-1:0] parity_col,
-    input  wire [    `KUF_LINKS*LAYERS-1:0] full_cols,
-    input  wire [           `KUF_LINKS-1:0] spatial_boundary,
-    input  wire                             open_full,
-    input  wire                             open_visited,
+    input  wire                             contact_pass,
     input  wire [               LAYERS-1:0] defect_col,
     input  wire                             r1_valid,
     input  wire [                      1:0] r1_source,
@@ -107,30 +104,21 @@ module kuf_tile_select #(
   // probe looks for parity on idle vertices, which is every parity bit once
   // the tile is quiet, and that is when the window manager samples the odd
   // flag. Layers at or above cfg_layers are never loaded, so a hit counts
-  // only below its limit. The boundary list is the spatial boundary ports'
-  // full bits, and the open time boundary of the top layer comes from the
-  // tile's copy of that one bit, so the search needs no top-layer decode.
+  // only below its limit.
   //
-  // Parity enters the idle list ungated, which saves a gate per layer. The
-  // window manager issues PEEL only after a quiet MERGE with the odd flag
-  // low, so every loaded parity bit is clear while the min leaf is read.
+  // Parity enters the idle list ungated, which saves a gate per layer. PEEL
+  // follows a quiet MERGE with the odd flag low, so every loaded parity bit
+  // is clear until the contact pass writes each vertex's boundary contact
+  // into it. The peeling engine asks for that pass at its first boundary
+  // root and marks every contact vertex before it samples for defects again,
+  // so the parity bits serve as the boundary list and never show in the
+  // defect list.
   assign growing   = phase != PHASE_IDLE;
   assign scan_turn = growing && !probe_turn;
 
   wire busy_list = scan_turn && (phase != PHASE_GROW);
-  wire boundary_list = !growing && min_mode;
   wire defect_list = !growing && !min_mode;
-  wire [LINKS-1:0] boundary_ports = spatial_boundary & {LINKS{boundary_list}};
-  reg [LAYERS-1:0] idle_bits;
-  integer column;
-
-  always @* begin
-    for (column = 0; column < LAYERS; column = column + 1) begin
-      idle_bits[column] = parity_col[column] ||
-          (defect_list && defect_col[column]) ||
-          |(full_cols[column*LINKS+:LINKS] & boundary_ports);
-    end
-  end
+  wire [LAYERS-1:0] idle_bits = parity_col | (defect_col & {LAYERS{defect_list}});
 
   wire [LAYERS-1:0] search_bits = busy_list ? busy_col : (idle_bits & ~busy_col);
   wire [LAYER_W-1:0] search_limit = (growing || min_mode) ? cfg_layers : cfg_commit_layers;
@@ -138,11 +126,9 @@ module kuf_tile_select #(
   wire [LAYER_W-1:0] search_layer = first_set(search_bits);
   assign search_found = (|search_bits) && (search_layer < search_limit);
 
-  wire open_found = boundary_list && open_full && !open_visited;
-
-  assign min_found = search_found || open_found;
+  assign min_found = search_found;
   assign last_layer = cfg_layers - 1'b1;
-  assign min_layer = search_found ? search_layer : last_layer;
+  assign min_layer = search_layer;
 
   wire scan_found = scan_turn && search_found;
   wire scan_in_flight = r1_valid && (r1_source == SOURCE_SCAN);
@@ -209,7 +195,7 @@ module kuf_tile_select #(
   wire [LAYER_W-1:0] push_layer = take_up ? msg_layer + 1'b1 : msg_layer - 1'b1;
 
   assign s0_valid = take_load || take_access || take_push || take_link || take_scan;
-  assign s0_source = take_load ? SOURCE_LOAD : take_access ? SOURCE_ACCESS :
+  assign s0_source = take_load ? (contact_pass ? SOURCE_SCAN : SOURCE_LOAD) : take_access ? SOURCE_ACCESS :
       (take_push || take_link) ? SOURCE_MESSAGE : SOURCE_SCAN;
   assign s0_layer = ({LAYER_W{take_load}} & load_layer) | ({LAYER_W{take_access}} & acc_layer) |
       ({LAYER_W{take_push}} & push_layer) | link_layer | ({LAYER_W{take_scan}} & search_layer);
@@ -220,18 +206,22 @@ module kuf_tile_select #(
 
   // Need: the growth the receiver must hold for the edge to be full, that is
   // the class weight less the sender's growth, or less 1 for a GROW scan,
-  // whose boundary ports then fill once the old growth reaches it.
+  // whose boundary ports then fill once the old growth reaches it. The scan
+  // pick settles last, so both needs are formed first and it only selects.
   wire link_diagonal = link_take[0] || link_take[3];
   wire link_antidiagonal = link_take[1] || link_take[2];
-  wire [WEIGHT_W-1:0] weight = ({WEIGHT_W{link_diagonal}} & cfg_weights[0+:WEIGHT_W]) |
+  wire [WEIGHT_W-1:0] message_weight = ({WEIGHT_W{link_diagonal}} & cfg_weights[0+:WEIGHT_W]) |
       ({WEIGHT_W{link_antidiagonal}} & cfg_weights[WEIGHT_W+:WEIGHT_W]) |
-      ({WEIGHT_W{take_push}} & cfg_weights[2*WEIGHT_W+:WEIGHT_W]) |
-      ({WEIGHT_W{take_scan}} & cfg_weights[3*WEIGHT_W+:WEIGHT_W]);
-  wire [GROWTH_W-1:0] addend = ({GROWTH_W{take_push}} & msg_growth) | link_growth |
-      {2'b00, take_scan};
-  wire [GROWTH_W:0] difference = {1'b0, weight} - {1'b0, addend};
+      ({WEIGHT_W{take_push}} & cfg_weights[2*WEIGHT_W+:WEIGHT_W]);
+  wire [GROWTH_W-1:0] message_growth = ({GROWTH_W{take_push}} & msg_growth) | link_growth;
+  wire [GROWTH_W:0] message_difference = {1'b0, message_weight} - {1'b0, message_growth};
+  wire [GROWTH_W-1:0] message_need = message_difference[GROWTH_W] ? {GROWTH_W{1'b0}} :
+      message_difference[GROWTH_W-1:0];
+  wire [GROWTH_W:0] scan_difference = {1'b0, cfg_weights[3*WEIGHT_W+:WEIGHT_W]} - 1'b1;
+  wire [GROWTH_W-1:0] scan_need = scan_difference[GROWTH_W] ? {GROWTH_W{1'b0}} :
+      scan_difference[GROWTH_W-1:0];
 
-  assign s0_need = difference[GROWTH_W] ? {GROWTH_W{1'b0}} : difference[GROWTH_W-1:0];
+  assign s0_need = take_scan ? scan_need : message_need;
   assign s0_port = ({3{take_access}} & access_port) | ({3{take_up}} & `KUF_PORT_DOWN) |
       ({3{take_down}} & `KUF_PORT_UP) | {1'b0, link_take[3] | link_take[2], link_take[3] | link_take[1]};
 

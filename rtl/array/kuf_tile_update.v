@@ -36,7 +36,6 @@ module kuf_tile_update #(
     output wire [              `KUF_LINKS-1:0] spatial_edge,
     output wire [              `KUF_LINKS-1:0] spatial_boundary,
     output wire [              `KUF_LINKS-1:0] spatial_neighbour,
-    output wire                                top_layer,
     output wire [             `KUF_WORD_W-1:0] word,
     output reg                                 s1_write,
     output reg  [             `KUF_WORD_W-1:0] write_word,
@@ -45,7 +44,7 @@ module kuf_tile_update #(
     output reg                                 send_kind,
     output reg  [               `KUF_ID_W-1:0] root_next,
     output wire                                target_read,
-    output wire [             `KUF_WORD_W-1:0] resp_word,
+    output wire [`KUF_WORD_W-`KUF_W_FULL_LSB-1:0] resp_flags,
     output wire                                resp_down_full,
     output wire [              `KUF_PORTS-1:0] resp_far_visited,
     output wire [                         1:0] resp_time_edge,
@@ -69,7 +68,6 @@ module kuf_tile_update #(
   localparam [1:0] SOURCE_MESSAGE = 2'd2;
 
   localparam [1:0] PHASE_MERGE = 2'd1;
-  localparam [1:0] PHASE_ODD = 2'd2;
   localparam [1:0] PHASE_GROW = 2'd3;
 
   localparam [2:0] ACCESS_TARGET = 3'd7;
@@ -95,34 +93,63 @@ module kuf_tile_update #(
   // We read in two steps, a one-hot pick among groups of four layers and
   // then a 4:1 pick on the low layer bits, because that maps to fewer cells
   // than one pick over every layer. The busy marks of both time neighbours
-  // and the up full bit of the layer below ride along as three extra bits.
-  localparam READ_W = WORD_W + 3;
+  // and the up full bit of the layer below come from the neighbouring lanes
+  // of the same group, and only across a group edge from a one-bit pick of
+  // their own.
+  localparam GROUPS = (LAYERS + LANES - 1) / LANES;
 
-  wire    [      LAYERS+1:0] busy_pad = {1'b0, busy_col, 1'b0};
-  wire    [        LAYERS:0] up_full_pad = {up_full_col, 1'b0};
-  reg     [LANES*READ_W-1:0] read_lanes;
-  reg     [      READ_W-1:0] read_word;
+  reg     [LANES*WORD_W-1:0] read_lanes;
+  reg     [      WORD_W-1:0] read_word;
+  reg                        edge_down_busy;
+  reg                        edge_down_full;
+  reg                        edge_up_busy;
   integer                    column;
+  integer                    group;
 
   always @* begin
-    read_lanes = {(LANES * READ_W) {1'b0}};
+    read_lanes = {(LANES * WORD_W) {1'b0}};
     for (column = 0; column < LAYERS; column = column + 1) begin
-      read_lanes[(column%LANES)*READ_W+:READ_W] = read_lanes[(column%LANES)*READ_W+:READ_W] | ({
-        busy_pad[column],
-        busy_pad[column+2],
-        up_full_pad[column],
-        store_flat[column*WORD_W+:WORD_W]
-      } & {READ_W{group_select[column/LANES]}});
+      read_lanes[(column%LANES)*WORD_W+:WORD_W] = read_lanes[(column%LANES)*WORD_W+:WORD_W] |
+          (store_flat[column*WORD_W+:WORD_W] & {WORD_W{group_select[column/LANES]}});
     end
-    read_word = read_lanes[r1_layer[LANE_W-1:0]*READ_W+:READ_W];
+    read_word = read_lanes[r1_layer[LANE_W-1:0]*WORD_W+:WORD_W];
   end
 
-  assign word = read_word[WORD_W-1:0];
+  // Time neighbours across a group edge
+  always @* begin
+    edge_down_busy = 1'b0;
+    edge_down_full = 1'b0;
+    edge_up_busy = 1'b0;
+    for (group = 1; group < GROUPS; group = group + 1) begin
+      edge_down_busy = edge_down_busy | (busy_col[group*LANES-1] & group_select[group]);
+      edge_down_full = edge_down_full | (up_full_col[group*LANES-1] & group_select[group]);
+    end
+    for (group = 0; group < GROUPS - 1; group = group + 1) begin
+      edge_up_busy = edge_up_busy | (busy_col[(group+1)*LANES] & group_select[group]);
+    end
+  end
+
+  wire [LANES-1:0] lane_busy;
+  wire [LANES-2:0] lane_up_full;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      assign lane_busy[lane] = read_lanes[lane*WORD_W+`KUF_W_BUSY];
+    end
+    for (lane = 0; lane < LANES - 1; lane = lane + 1) begin : g_lane_full
+      assign lane_up_full[lane] = read_lanes[lane*WORD_W+`KUF_W_FULL_LSB+`KUF_PORT_UP];
+    end
+  endgenerate
+
+  wire [LANES-1:0] lane_pick = {{(LANES - 1) {1'b0}}, 1'b1} << r1_layer[LANE_W-1:0];
+
+  assign word = read_word;
 
   // Far ends of the time edges
-  wire far_down_busy = read_word[WORD_W+2];
-  wire far_up_busy = read_word[WORD_W+1];
-  wire down_full = read_word[WORD_W];
+  wire far_down_busy = |(lane_pick & {lane_busy[2:0], edge_down_busy});
+  wire far_up_busy = |(lane_pick & {edge_up_busy, lane_busy[3:1]});
+  wire down_full = |(lane_pick & {lane_up_full, edge_down_full});
 
   wire [ID_W-1:0] word_root = word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB];
   wire [GROWTH_W-1:0] word_growth = word[`KUF_W_GROWTH_MSB:`KUF_W_GROWTH_LSB];
@@ -144,7 +171,7 @@ module kuf_tile_update #(
 
   // Time roles of the addressed layer
   wire time_on = cfg_time_edges && in_code;
-  assign top_layer = r1_layer == last_layer;
+  wire top_layer = r1_layer == last_layer;
   wire up_edge = time_on && !(top_layer && cfg_final);
   wire up_boundary = time_on && top_layer && !cfg_final;
   wire down_edge = time_on && (r1_layer != {LAYER_W{1'b0}});
@@ -231,9 +258,8 @@ module kuf_tile_update #(
               busy_next = 1'b1;
             end
           end
-        end else if (port_full && !word_parity) begin
+        end else if (port_full && !word_parity && !word_busy) begin
           parity_next = 1'b1;
-          busy_next   = 1'b1;
         end
       end
 
@@ -253,20 +279,21 @@ module kuf_tile_update #(
             send_kind = `KUF_KIND_ROOT;
             busy_next = 1'b0;
           end
-          PHASE_ODD: begin
-            send = word_parity ? (full & role_neighbour) : {PORTS{1'b0}};
-            send_kind = `KUF_KIND_ODD;
-            busy_next = 1'b0;
-          end
           PHASE_GROW: begin
+            // A toggle between the pick and this read can leave clear parity
+            send_kind = `KUF_KIND_ODD;
             if (word_parity) begin
+              send = full & role_neighbour;
               growth_write = growth_next;
               full_next = word_full | (role_boundary & {reach_open, {LINKS{reach}}});
             end
             parity_next = word_parity && is_root;
             busy_next = 1'b1;
           end
-          default: s1_write = 1'b0;
+          // Contact job of the boundary list
+          default: begin
+            parity_next = boundary_adopt;
+          end
         endcase
       end
     endcase
@@ -295,7 +322,7 @@ module kuf_tile_update #(
 
   // The spatial role bits of the target are static and are added after the register
   assign target_read = access_read_done && (r1_port == ACCESS_TARGET);
-  assign resp_word = target_read ? word : {WORD_W{1'b0}};
+  assign resp_flags = target_read ? word[WORD_W-1:`KUF_W_FULL_LSB] : {(WORD_W - `KUF_W_FULL_LSB) {1'b0}};
   assign resp_down_full = target_read && down_full;
   assign resp_time_edge = target_read ? {down_edge, up_edge} : 2'b00;
   assign resp_up_boundary = target_read && up_boundary;

@@ -25,6 +25,8 @@ module kuf_array_checker #(
     input logic                     cmd_valid,
     input logic [   `KUF_CMD_W-1:0] cmd_code,
     input logic [ `KUF_LAYER_W-1:0] cfg_layers,
+    input logic [ `KUF_LAYER_W-1:0] cfg_commit_layers,
+    input logic                     cfg_final,
     input logic                     cfg_basis,
     input logic [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input logic                     load_valid,
@@ -278,7 +280,7 @@ module kuf_array_checker #(
   // the cycle of a command is left out, because the tile may apply either
   // first. A neighbour port with no tile behind it (a code cut off by a small
   // test array) is not checked. The weights, the layer count and the erasure
-  // image are taken at the window's LOAD.
+  // image are taken at the window's LOAD and its own load beats.
   localparam int WEIGHT_W = `KUF_WEIGHT_W;
   localparam int DATA_COLS = 2 * SLOTS + 1;
   localparam int DATA_BITS = (ROWS - 1) * DATA_COLS;
@@ -292,6 +294,15 @@ module kuf_array_checker #(
   logic [WEIGHT_W-1:0] slot_weight[`KUF_CLASSES];
   logic [DATA_BITS-1:0] erased[LAYERS];
 
+  // Load beats from PEEL to the next LOAD are contact jobs. Their erasure
+  // field is whatever the loader last held, so it must not replace the image.
+  logic contact_pass;
+  always_ff @(posedge clk) begin
+    if (!rst_n) contact_pass <= 1'b0;
+    else if (cmd_valid && cmd_code == `KUF_CMD_PEEL) contact_pass <= 1'b1;
+    else if (load_command) contact_pass <= 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (load_command) begin
       window_layers <= cfg_layers;
@@ -300,7 +311,7 @@ module kuf_array_checker #(
       slot_weight[2] <= class_weight(`KUF_CLASS_TIME);
       slot_weight[3] <= class_weight(`KUF_CLASS_BOUNDARY);
     end
-    if (load_valid && int'(load_layer) < LAYERS) erased[load_layer] <= load_erasure;
+    if (load_valid && !contact_pass && int'(load_layer) < LAYERS) erased[load_layer] <= load_erasure;
   end
 
   wire parity_toggle = acc_valid && acc_op == `KUF_ACC_TOGGLE_PAR;
@@ -440,7 +451,7 @@ module kuf_array_checker #(
   logic decoding;
   always_ff @(posedge clk) begin
     if (!rst_n) decoding <= 1'b0;
-    else if (cmd_valid && cmd_code inside {`KUF_CMD_MERGE, `KUF_CMD_ODD, `KUF_CMD_GROW})
+    else if (cmd_valid && cmd_code inside {`KUF_CMD_MERGE, `KUF_CMD_GROW})
       decoding <= 1'b1;
     else if (cmd_valid && cmd_code == `KUF_CMD_PEEL) decoding <= 1'b0;
   end
@@ -448,6 +459,36 @@ module kuf_array_checker #(
   a_peel_before_load :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_code == `KUF_CMD_LOAD |-> !decoding)
   else $error("array: LOAD after a growth phase with no PEEL in between");
+
+  // Window settings the window manager never issues. They are checked at LOAD
+  // and in every cycle up to the PEEL command, over which the settings are
+  // held. The end of the peel is not visible on the array's ports, so the
+  // engine's own cycles after the PEEL command are left to the window manager
+  // checker.
+  logic window_open;
+  logic weights_nonzero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) window_open <= 1'b0;
+    else if (load_command) window_open <= 1'b1;
+    else if (cmd_valid && cmd_code == `KUF_CMD_PEEL) window_open <= 1'b0;
+  end
+
+  always_comb begin
+    weights_nonzero = 1'b1;
+    for (int c = 0; c < `KUF_CLASSES; c++) begin
+      if (cfg_weights[c*WEIGHT_W+:WEIGHT_W] == '0) weights_nonzero = 1'b0;
+    end
+  end
+
+  a_weights_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) load_command || window_open |-> weights_nonzero)
+  else $error("array: class weight of 0 in %h", cfg_weights);
+
+  a_open_window_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_command || window_open) && !cfg_final |-> cfg_commit_layers < cfg_layers)
+  else $error("array: window of %0d layers that is not final commits %0d", cfg_layers, cfg_commit_layers);
 
   // Completion bound: twice the longest path through the vertices plus two
   // hops, each costing a tile's quiet time and a wait for the token tree, then
@@ -676,43 +717,45 @@ bind kuf_tile_array kuf_array_checker #(
     .LAYERS     (LAYERS),
     .LINK_SLICES(LINK_SLICES)
 ) u_array_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cmd_valid      (cmd_valid),
-    .cmd_code       (cmd_code),
-    .cfg_layers     (cfg_layers),
-    .cfg_basis      (cfg_basis),
-    .cfg_weights    (cfg_weights),
-    .load_valid     (load_valid),
-    .load_layer     (load_layer),
-    .load_erasure   (load_erasure),
-    .acc_valid      (acc_valid),
-    .acc_op         (acc_op),
-    .acc_layer      (acc_layer),
-    .acc_tile       (acc_tile),
-    .acc_resp_valid (acc_resp_valid),
-    .token_valid    (token_valid),
-    .token_ready    (token_ready),
-    .min_valid      (min_valid),
-    .min_layer      (min_layer),
-    .min_tile       (min_tile),
-    .cpl_active     (cpl_active),
-    .cpl_odd        (cpl_odd),
-    .tile_resp      (tile_resp),
-    .resp_root      (resp_root),
-    .tile_min_valid (tile_min_valid),
-    .tile_min_layer (tile_min_layer),
-    .tile_cpl_active(tile_cpl_active),
-    .tile_cpl_odd   (tile_cpl_odd),
-    .tile_tok_valid (tile_tok_valid),
-    .tile_tok_ready (tile_tok_ready),
-    .tile_tok_root  (tile_tok_root),
-    .token_root     (token_root),
-    .token_node_busy(token_node_busy),
-    .lo_req         (lo_req),
-    .lo_data        (lo_data),
-    .lo_ack         (lo_ack),
-    .li_req         (li_req),
-    .li_data        (li_data),
-    .li_ack         (li_ack)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_valid        (cmd_valid),
+    .cmd_code         (cmd_code),
+    .cfg_layers       (cfg_layers),
+    .cfg_commit_layers(cfg_commit_layers),
+    .cfg_final        (cfg_final),
+    .cfg_basis        (cfg_basis),
+    .cfg_weights      (cfg_weights),
+    .load_valid       (load_valid),
+    .load_layer       (load_layer),
+    .load_erasure     (load_erasure),
+    .acc_valid        (acc_valid),
+    .acc_op           (acc_op),
+    .acc_layer        (acc_layer),
+    .acc_tile         (acc_tile),
+    .acc_resp_valid   (acc_resp_valid),
+    .token_valid      (token_valid),
+    .token_ready      (token_ready),
+    .min_valid        (min_valid),
+    .min_layer        (min_layer),
+    .min_tile         (min_tile),
+    .cpl_active       (cpl_active),
+    .cpl_odd          (cpl_odd),
+    .tile_resp        (tile_resp),
+    .resp_root        (resp_root),
+    .tile_min_valid   (tile_min_valid),
+    .tile_min_layer   (tile_min_layer),
+    .tile_cpl_active  (tile_cpl_active),
+    .tile_cpl_odd     (tile_cpl_odd),
+    .tile_tok_valid   (tile_tok_valid),
+    .tile_tok_ready   (tile_tok_ready),
+    .tile_tok_root    (tile_tok_root),
+    .token_root       (token_root),
+    .token_node_busy  (token_node_busy),
+    .lo_req           (lo_req),
+    .lo_data          (lo_data),
+    .lo_ack           (lo_ack),
+    .li_req           (li_req),
+    .li_data          (li_data),
+    .li_ack           (li_ack)
 );

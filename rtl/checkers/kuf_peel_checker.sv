@@ -22,6 +22,9 @@ module kuf_peel_checker #(
     input logic [`KUF_ACC_OP_W-1:0] acc_op,
     input logic                     resp_valid,
 
+    input logic                    contact_valid,
+    input logic [`KUF_LAYER_W-1:0] contact_layer,
+
     input logic                    min_mode,
     input logic                    min_valid,
     input logic [`KUF_LAYER_W-1:0] min_layer,
@@ -49,11 +52,14 @@ module kuf_peel_checker #(
 
   localparam VERTICES = LAYERS * TILES;
   localparam SETTLED = ACC_LATENCY + MIN_DEPTH;
+  localparam CONTACT_SETTLED = ACC_LATENCY + MIN_DEPTH + 2;
 
   logic                    busy;
   logic [    VERTICES-1:0] listed;
   logic [            15:0] mark_age;
   logic [            15:0] mode_age;
+  logic [            15:0] contact_age;
+  logic                    contacted;
   logic [`KUF_LAYER_W-1:0] layers;
   logic [`KUF_LAYER_W-1:0] commit_layers;
   logic                    prev_mode;
@@ -73,6 +79,8 @@ module kuf_peel_checker #(
       listed <= '0;
       mark_age <= '1;
       mode_age <= '1;
+      contact_age <= '1;
+      contacted <= 1'b0;
       prev_mode <= `KUF_MIN_DEFECT;
       read_history <= '0;
     end else begin
@@ -80,6 +88,7 @@ module kuf_peel_checker #(
       if (start) begin
         busy <= 1'b1;
         listed <= '0;
+        contacted <= 1'b0;
         layers <= start_layers;
         commit_layers <= start_commit_layers;
       end else if (done) begin
@@ -92,6 +101,14 @@ module kuf_peel_checker #(
         mark_age <= '0;
       end else if (mark_age != '1) begin
         mark_age <= mark_age + 1'b1;
+      end
+      if (contact_valid) begin
+        contact_age <= 16'd1;
+      end else if (contact_age != '1) begin
+        contact_age <= contact_age + 1'b1;
+      end
+      if (contact_valid && contact_layer == layers - 1'b1) begin
+        contacted <= 1'b1;
       end
       prev_mode <= min_mode;
       if (min_mode != prev_mode) begin
@@ -106,7 +123,7 @@ module kuf_peel_checker #(
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !acc_valid && !edge_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !acc_valid && !contact_valid && !edge_valid);
   a_done_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(
       edge_valid && edge_ready && edge_end
@@ -149,6 +166,34 @@ module kuf_peel_checker #(
       list_push |-> push_id < VERTICES && !listed[push_id]);
   a_gather_grown :
   assert property (@(posedge clk) disable iff (!rst_n) gather_push |-> resp_boundary_grown != '0);
+
+  // Contact pass: layers 0 to the top one on consecutive cycles, alone on the bus
+  a_contact_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) contact_valid |-> !acc_valid);
+  a_contact_range :
+  assert property (@(posedge clk) disable iff (!rst_n) contact_valid |-> contact_layer < layers);
+  a_contact_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contact_valid && !$past(contact_valid) |-> contact_layer == '0);
+  a_contact_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contact_valid && $past(contact_valid) |-> contact_layer == $past(contact_layer) + 1'b1);
+  a_contact_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contact_valid && contact_layer + 1'b1 < layers |=> contact_valid);
+
+  // Boundary samples only after this window's contact pass has settled, with
+  // the margin of a mark
+  a_boundary_contacted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_sample && min_mode == `KUF_MIN_BOUNDARY |-> contacted);
+  a_boundary_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_sample && min_mode == `KUF_MIN_BOUNDARY |-> int'(contact_age) >= CONTACT_SETTLED);
+
+  c_contact_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      contact_valid && contact_layer == layers - 1'b1 && layers > 1);
 
   // Min tree sampled only with every mark and mode change settled
   a_sample_settled :

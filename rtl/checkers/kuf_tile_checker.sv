@@ -9,9 +9,11 @@ module kuf_tile_checker #(
     input logic                          rst_n,
     input logic                          load_valid,
     input logic                          acc_valid,
+    input logic [     `KUF_ACC_OP_W-1:0] acc_op,
     input logic                          acc_row_north,
     input logic                          acc_row_own,
     input logic                          acc_row_south,
+    input logic                          acc_slot_own,
     input logic                          cmd_valid,
     input logic [        `KUF_CMD_W-1:0] cmd_code,
     input logic [      `KUF_LAYER_W-1:0] cfg_layers,
@@ -27,8 +29,6 @@ module kuf_tile_checker #(
     input logic                          message_kind,
     input logic [      `KUF_LAYER_W-1:0] r1_layer_reg,
     input logic [                   2:0] r1_port_reg,
-    input logic                          open_full_reg,
-    input logic                          open_visited_reg,
     input logic [        `KUF_LINKS-1:0] spatial_neighbour,
     input logic                          s0_valid,
     input logic [                   1:0] s0_source,
@@ -39,12 +39,44 @@ module kuf_tile_checker #(
 );
 
   localparam [1:0] SOURCE_LOAD = 2'd0;
+  localparam [`KUF_CMD_W-1:0] CMD_UNUSED = 3'd3;
   localparam GROWTH_LSB = `KUF_W_GROWTH_LSB;
   localparam FULL_LSB = `KUF_W_FULL_LSB;
   localparam UP_FULL = `KUF_W_FULL_LSB + `KUF_PORT_UP;
+  localparam PARITY = `KUF_W_PARITY;
   localparam [1:0] SOURCE_MESSAGE = 2'd2;
   localparam [1:0] SOURCE_SCAN = 2'd3;
   localparam WORD_W = `KUF_WORD_W;
+
+  // Contact state (set by PEEL, cleared by LOAD) and GROW phase. A job
+  // reaches stage 1 the cycle after its pick, so the flags of contact jobs
+  // and GROW scans are delayed by one.
+  logic contact;
+  logic contact_job;
+  logic growing;
+  logic grow_scan;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contact <= 1'b0;
+      contact_job <= 1'b0;
+      growing <= 1'b0;
+      grow_scan <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_code == `KUF_CMD_PEEL) begin
+        contact <= 1'b1;
+      end else if (cmd_valid && cmd_code == `KUF_CMD_LOAD) begin
+        contact <= 1'b0;
+      end
+      if (cmd_valid && cmd_code != CMD_UNUSED) begin
+        growing <= cmd_code == `KUF_CMD_GROW;
+      end
+      contact_job <= contact && load_valid;
+      grow_scan <= growing && s0_valid && s0_source == SOURCE_SCAN;
+    end
+  end
+
+  wire load_job = r1_source_reg == SOURCE_LOAD && !contact_job;
 
   // ROOT pushes between the layers of this tile
   wire root_push = s1_write && r1_source_reg == SOURCE_MESSAGE && message_kind == `KUF_KIND_ROOT;
@@ -68,7 +100,10 @@ module kuf_tile_checker #(
       wire [`KUF_ID_W-1:0] root = store_flat[layer*`KUF_WORD_W+`KUF_W_ROOT_LSB+:`KUF_ID_W];
       wire [`KUF_GROWTH_W-1:0] growth = store_flat[layer*`KUF_WORD_W+GROWTH_LSB+:`KUF_GROWTH_W];
       wire [`KUF_FULL_W-1:0] full = store_flat[layer*`KUF_WORD_W+FULL_LSB+:`KUF_FULL_W];
-      wire load_write = layer_write[layer] && r1_source_reg == SOURCE_LOAD;
+      wire [WORD_W-1:0] stored = store_flat[layer*WORD_W+:WORD_W];
+      wire load_write = layer_write[layer] && load_job;
+      logic [WORD_W-1:0] stored_before;
+      logic written_before;
       logic [`KUF_ID_W-1:0] root_before;
       logic [`KUF_GROWTH_W-1:0] growth_before;
       logic [`KUF_FULL_W-1:0] full_before;
@@ -79,7 +114,16 @@ module kuf_tile_checker #(
         growth_before <= growth;
         full_before   <= full;
         loaded_before <= load_write;
+        stored_before <= stored;
+        written_before <= layer_write[layer];
       end
+
+      // Busy included, a word changes only through its own layer write
+      a_word_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reset_done && !written_before |-> stored == stored_before)
+      else $error("tile: layer %0d went from %06x to %06x without a write", layer, stored_before,
+                  stored);
 
       a_root_monotonic :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,7 +170,7 @@ module kuf_tile_checker #(
 
   a_update_root :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_write && r1_source_reg != SOURCE_LOAD |->
+      s1_write && !load_job |->
       write_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] <= word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB])
   else $error("tile: update raised a root");
 
@@ -136,16 +180,56 @@ module kuf_tile_checker #(
 
   a_update_growth :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_write && r1_source_reg != SOURCE_LOAD |->
+      s1_write && !load_job |->
       write_growth == word_growth ||
       (r1_source_reg == SOURCE_SCAN && {1'b0, write_growth} == {1'b0, word_growth} + 1'b1))
   else $error("tile: update moved growth from %0d to %0d", word_growth, write_growth);
 
   a_update_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_write && r1_source_reg != SOURCE_LOAD |->
+      s1_write && !load_job |->
       (word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB] & ~write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]) == '0)
   else $error("tile: update cleared a full bit");
+
+  // GROW scans: a vertex still odd grows by one (held at the maximum), one
+  // whose parity a toggle cleared only turns busy
+  wire [`KUF_GROWTH_W-1:0] grown =
+      word_growth == `KUF_GROWTH_MAX ? word_growth : word_growth + 1'b1;
+
+  a_grow_scan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_write && grow_scan |->
+      !word[`KUF_W_BUSY] && write_word[`KUF_W_BUSY] &&
+      write_growth == (word[PARITY] ? grown : word_growth) &&
+      write_word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] == word[`KUF_W_ROOT_MSB:`KUF_W_ROOT_LSB] &&
+      write_word[`KUF_W_DEFECT] == word[`KUF_W_DEFECT] &&
+      (word[PARITY] || write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB] ==
+       word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]) &&
+      (word[PARITY] || !write_word[PARITY]))
+  else $error("tile: GROW scan wrote %06x over %06x", write_word, word);
+
+  c_grow_scan_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_write && grow_scan && !word[PARITY]);
+
+  // An ODD message or push sets parity on a vertex with parity and busy both
+  // clear, and changes nothing else
+  wire odd_receive = s1_write && r1_source_reg == SOURCE_MESSAGE &&
+      message_kind == `KUF_KIND_ODD;
+
+  a_odd_receive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      odd_receive |->
+      ((write_word ^ word) & ~(WORD_W'(1) << PARITY)) == '0 &&
+      (write_word[PARITY] == word[PARITY] || (!word[PARITY] && !word[`KUF_W_BUSY])))
+  else $error("tile: ODD receiver wrote %06x over %06x", write_word, word);
+
+  c_odd_receive_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      odd_receive && !word[PARITY] && write_word[PARITY]);
+
+  c_odd_receive_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      odd_receive && !word[PARITY] && word[`KUF_W_BUSY]);
 
   wire [7:0] write_full = {3'b000, write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB]};
 
@@ -158,47 +242,25 @@ module kuf_tile_checker #(
       write_full[r1_port_reg])
   else $error("tile: root taken over port %0d, which is not full", r1_port_reg);
 
-  // The copies of the top layer's up full bit and, during PEEL, of its
-  // visited mark match the store once a LOAD has written the top layer. In
-  // the first cycle of a new window length top_loaded still holds the old
-  // window's value, so that cycle is left out.
-  wire [`KUF_LAYER_W-1:0] top = cfg_layers - 1'b1;
-  logic top_loaded;
-  logic peeling;
-  logic [`KUF_LAYER_W-1:0] layers_before;
-
-  always_ff @(posedge clk) begin
-    layers_before <= cfg_layers;
-    if (!rst_n || cfg_layers != layers_before) begin
-      top_loaded <= 1'b0;
-    end else if (r1_valid_reg && r1_source_reg == SOURCE_LOAD && s1_write &&
-                 r1_layer_reg == top) begin
-      top_loaded <= 1'b1;
-    end
-    if (!rst_n) begin
-      peeling <= 1'b0;
-    end else if (cmd_valid) begin
-      peeling <= cmd_code == `KUF_CMD_PEEL;
-    end
-  end
-
-  a_open_full_copy :
+  a_odd_over_full_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      top_loaded && cfg_layers == layers_before && cfg_layers != '0 && cfg_layers <= LAYERS |->
-      open_full_reg == store_flat[top*`KUF_WORD_W+UP_FULL])
-  else $error("tile: open boundary copy %0d, top layer %0d holds %0d", open_full_reg, top,
-              store_flat[top*`KUF_WORD_W+UP_FULL]);
+      odd_receive && r1_port_reg < `KUF_PORT_DOWN && !word[PARITY] && write_word[PARITY] |->
+      write_full[r1_port_reg])
+  else $error("tile: odd flag taken over port %0d, which is not full", r1_port_reg);
 
-  a_open_visited_copy :
+  // A contact job writes the boundary contact into parity and keeps the rest
+  a_contact_parity_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      top_loaded && peeling && cfg_layers == layers_before && cfg_layers != '0 &&
-      cfg_layers <= LAYERS |->
-      open_visited_reg == store_flat[top*`KUF_WORD_W+`KUF_W_BUSY])
-  else $error("tile: visited copy %0d, top layer %0d holds %0d", open_visited_reg, top,
-              store_flat[top*`KUF_WORD_W+`KUF_W_BUSY]);
+      s1_write && contact_job |-> ((write_word ^ word) & ~(WORD_W'(1) << PARITY)) == '0)
+  else $error("tile: contact job wrote %06x over %06x", write_word, word);
 
-  c_open_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) top_loaded && peeling && open_full_reg);
+  c_contact_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_write && contact_job && write_word[PARITY] && !word[`KUF_W_BUSY]);
+
+  c_contact_on_marked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_write && contact_job && write_word[PARITY] && word[`KUF_W_BUSY]);
 
   c_growth_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -210,10 +272,25 @@ module kuf_tile_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && acc_valid))
   else $error("tile: load and access in the same cycle");
 
-  a_column_command_idle :
+  a_peel_command_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && (cmd_code == `KUF_CMD_ODD || cmd_code == `KUF_CMD_PEEL) |-> !r1_valid_reg)
-  else $error("tile: ODD or PEEL command while the pipeline is busy");
+      cmd_valid && cmd_code == `KUF_CMD_PEEL |-> !r1_valid_reg)
+  else $error("tile: PEEL command while the pipeline is busy");
+
+  a_contact_access_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) contact && load_valid |-> !acc_valid)
+  else $error("tile: contact beat and access in the same cycle");
+
+  // The response takes root and growth from the message register, so a read
+  // must find it free and no growth scan about to fill it. A contact job in
+  // stage 1 sends nothing, and the read loads the register after it.
+  wire read_target = acc_valid && acc_row_own && acc_slot_own &&
+      (acc_op == `KUF_ACC_READ || acc_op == `KUF_ACC_READ_MARK);
+
+  a_read_outputs_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_target |-> outputs_free && !(r1_valid_reg && r1_source_reg == SOURCE_SCAN && !contact_job))
+  else $error("tile: read taken with a message, push or token pending");
 
   a_access_one_row :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> $onehot0(
@@ -267,9 +344,11 @@ bind kuf_tile kuf_tile_checker #(
     .rst_n            (rst_n),
     .load_valid       (load_valid),
     .acc_valid        (acc_valid),
+    .acc_op           (acc_op),
     .acc_row_north    (acc_row_north),
     .acc_row_own      (acc_row_own),
     .acc_row_south    (acc_row_south),
+    .acc_slot_own     (acc_slot_own),
     .cmd_valid        (cmd_valid),
     .cmd_code         (cmd_code),
     .cfg_layers       (cfg_layers),
@@ -285,8 +364,6 @@ bind kuf_tile kuf_tile_checker #(
     .message_kind     (r1_kind_reg[0]),
     .r1_layer_reg     (r1_layer_reg),
     .r1_port_reg      (r1_port_reg),
-    .open_full_reg    (open_full_reg),
-    .open_visited_reg (open_visited_reg),
     .spatial_neighbour(spatial_neighbour),
     .s0_valid         (s0_valid),
     .s0_source        (s0_source),

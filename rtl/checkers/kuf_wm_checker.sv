@@ -47,7 +47,11 @@ module kuf_wm_checker #(
     input wire                            peel_start,
     input wire                            peel_done,
     input wire                            cfg_basis,
-    input wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights
+    input wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
+    input wire [        `KUF_LAYER_W-1:0] cfg_layers,
+    input wire                            loader_valid,
+    input wire                            peel_contact_valid,
+    input wire [        `KUF_LAYER_W-1:0] peel_contact_layer
 );
 
   localparam STREAMS = `KUF_STREAMS;
@@ -306,6 +310,22 @@ module kuf_wm_checker #(
   peel_done_in_peel :
   assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> peel_mode);
 
+  // Contact beats share the load bus with the loader, so they must come only
+  // in the sequencer's peel state, never with a loader beat, and only for
+  // loaded layers
+  contact_beat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_contact_valid |-> !loader_valid);
+
+  contact_beat_in_peel :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_contact_valid |-> peel_mode);
+
+  contact_beat_loaded_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peel_contact_valid |-> peel_contact_layer < cfg_layers);
+
+  c_contact_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) peel_contact_valid);
+
   // Basis and weights hold from LOAD to the end of the peel, match the
   // descriptor, and every weight the array gets is 1 to 7
   logic decode_open;
@@ -391,5 +411,9 @@ bind kuf_window_manager kuf_wm_checker #(
     .peel_start        (peel_start),
     .peel_done         (peel_done),
     .cfg_basis         (cfg_basis),
-    .cfg_weights       (cfg_weights)
+    .cfg_weights       (cfg_weights),
+    .cfg_layers        (cfg_layers),
+    .loader_valid      (loader_valid),
+    .peel_contact_valid(peel_contact_valid),
+    .peel_contact_layer(peel_contact_layer)
 );

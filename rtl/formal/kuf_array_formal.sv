@@ -4,9 +4,9 @@
 // configuration whose basis and class weights (1 to 7) may change only with
 // a LOAD command, LOAD first with every layer in order, PEEL between a decode
 // and the next LOAD, commands only after the completion rule has seen the
-// array quiet, and never a load and an access in the same cycle. Each
-// property is one immediate assertion so the prover reads it directly. Its
-// concurrent twin runs in simulation.
+// array quiet, contact beats and reads only after PEEL, and never a load and
+// an access in the same cycle. Each property is one immediate assertion so
+// the prover reads it directly. Its concurrent twin runs in simulation.
 
 `include "kuf_defs.vh"
 
@@ -164,6 +164,7 @@ module kuf_array_formal #(
       .load_valid       (load_valid),
       .load_layer       (load_layer),
       .acc_valid        (acc_valid),
+      .acc_op           (acc_op),
       .acc_layer        (acc_layer),
       .acc_tile         (acc_tile),
       .phase_over       (phase_over),
@@ -296,9 +297,10 @@ module kuf_array_formal #(
   // Completion at rest
   //
   // idle_reg counts the cycles since the last command, load beat or access
-  // and restarts while a token is held. The lemmas hold in every reachable
-  // state. The phase measures are kept per tile and never summed, because
-  // the solvers do not get through sums over the tiles.
+  // and restarts while a token is held, so contact beats count as inputs.
+  // The lemmas hold in every reachable state. The GROW measure is kept per
+  // tile and never summed, because the solvers do not get through sums over
+  // the tiles.
   localparam LEVELS = CPL_DEPTH;
   localparam REST_START = 4;
   localparam IDLE_BOUND = 7;
@@ -308,13 +310,9 @@ module kuf_array_formal #(
   localparam SCAN_WEIGHT = 1 + LINK_MAX * LINKS + 2;
   localparam VERTEX_WEIGHT = SCAN_WEIGHT + 1;
   localparam FLIGHT_MAX = LINK_MAX * LINKS + 2 + 1 + SCAN_WEIGHT;
-  localparam ODD_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
-  localparam GROW_SCAN_WEIGHT = 2;
-  localparam GROW_VERTEX_WEIGHT = GROW_SCAN_WEIGHT + 1;
-  localparam GROW_TILE_MAX = GROW_VERTEX_WEIGHT * LAYERS;
+  localparam GROW_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
   localparam [1:0] PHASE_IDLE = 2'd0;
   localparam [1:0] PHASE_MERGE = 2'd1;
-  localparam [1:0] PHASE_ODD = 2'd2;
   localparam [1:0] PHASE_GROW = 2'd3;
   localparam [1:0] SOURCE_MESSAGE = 2'd2;
   localparam [1:0] SOURCE_SCAN = 2'd3;
@@ -330,7 +328,6 @@ module kuf_array_formal #(
     begin
       case (code)
         `KUF_CMD_MERGE: phase_of = PHASE_MERGE;
-        `KUF_CMD_ODD: phase_of = PHASE_ODD;
         `KUF_CMD_GROW: phase_of = PHASE_GROW;
         default: phase_of = PHASE_IDLE;
       endcase
@@ -361,9 +358,11 @@ module kuf_array_formal #(
   reg [`KUF_CMD_W-1:0] last_cmd_reg = `KUF_CMD_NOP;
   reg [LEVELS+1:1] cmd_delay = {(LEVELS + 1) {1'b0}};
   reg [LEVELS*`KUF_CMD_W-1:0] code_delay;
-  reg [LEVELS:1] load_delay = {LEVELS{1'b0}};
+  reg [LEVELS+1:1] load_delay = {(LEVELS + 1) {1'b0}};
   reg [LEVELS:1] acc_delay = {LEVELS{1'b0}};
   reg [1:0] tile_phase_reg = PHASE_IDLE;
+  reg contact_reg = 1'b0;
+  reg tile_contact_reg = 1'b0;
 
   wire [`KUF_CMD_W-1:0] tile_code = code_delay[(LEVELS-1)*`KUF_CMD_W+:`KUF_CMD_W];
 
@@ -371,15 +370,21 @@ module kuf_array_formal #(
     if (!rst_n) begin
       last_cmd_reg <= `KUF_CMD_NOP;
       cmd_delay <= {(LEVELS + 1) {1'b0}};
-      load_delay <= {LEVELS{1'b0}};
+      load_delay <= {(LEVELS + 1) {1'b0}};
       acc_delay <= {LEVELS{1'b0}};
       tile_phase_reg <= PHASE_IDLE;
+      contact_reg <= 1'b0;
+      tile_contact_reg <= 1'b0;
     end else begin
       if (cmd_valid) last_cmd_reg <= cmd_code;
+      if (cmd_valid && cmd_code == `KUF_CMD_PEEL) contact_reg <= 1'b1;
+      if (cmd_valid && cmd_code == `KUF_CMD_LOAD) contact_reg <= 1'b0;
       cmd_delay <= {cmd_delay[LEVELS:1], cmd_valid};
-      load_delay <= {load_delay, load_valid};
+      load_delay <= {load_delay[LEVELS:1], load_valid};
       acc_delay <= {acc_delay, acc_valid};
       if (cmd_delay[LEVELS]) tile_phase_reg <= phase_of(tile_code);
+      if (cmd_delay[LEVELS] && tile_code == `KUF_CMD_PEEL) tile_contact_reg <= 1'b1;
+      if (cmd_delay[LEVELS] && tile_code == `KUF_CMD_LOAD) tile_contact_reg <= 1'b0;
     end
     code_delay <= {code_delay, cmd_code};
   end
@@ -397,11 +402,15 @@ module kuf_array_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (!(|cmd_delay[LEVELS:1])) `KUF_LEMMA(a_phase_follows, tile_phase_reg == phase_of(last_cmd_reg));
+      if (!(|cmd_delay[LEVELS:1])) `KUF_LEMMA(a_contact_follows, tile_contact_reg == contact_reg);
+      if (last_cmd_reg == `KUF_CMD_LOAD || last_cmd_reg == `KUF_CMD_PEEL)
+        `KUF_LEMMA(a_contact_cmd, contact_reg == (last_cmd_reg == `KUF_CMD_PEEL));
       if (u_rules.loading_reg) `KUF_LEMMA(a_loading, last_cmd_reg == `KUF_CMD_LOAD);
       if (!u_rules.loaded_reg) `KUF_LEMMA(a_unloaded, last_cmd_reg == `KUF_CMD_NOP);
       `KUF_LEMMA(a_known_cmd, last_cmd_reg <= `KUF_CMD_PEEL);
+      `KUF_LEMMA(a_peeled, u_rules.peeled_reg == (last_cmd_reg == `KUF_CMD_PEEL));
       `KUF_LEMMA(a_rest_clears, (cmd_delay & ~rest_mask(idle_reg, LEVELS + 1)) == cmd_delay &&
-          (load_delay & ~rest_mask(idle_reg, LEVELS)) == load_delay &&
+          (load_delay & ~rest_mask(idle_reg, LEVELS + 1)) == load_delay &&
           (acc_delay & ~rest_mask(idle_reg, LEVELS)) == acc_delay);
     end
   end
@@ -427,7 +436,6 @@ module kuf_array_formal #(
   wire [TILES-1:0] tile_r1;
   wire [TILES-1:0] tile_work;
   wire [TILES-1:0] tile_grow_fell;
-  wire [TILES-1:0] tile_odd_fell;
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_cpl_row
@@ -449,7 +457,7 @@ module kuf_array_formal #(
         wire push_down = dut.g_row[row].g_slot[slot].u_tile.push_down_reg;
         wire tok_valid = dut.g_row[row].g_slot[slot].u_tile.tok_valid_reg;
         wire msg_kind = dut.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
-        wire [LAYERS-1:0] busy = dut.g_row[row].g_slot[slot].u_tile.busy_reg;
+        wire [LAYERS-1:0] busy = dut.g_row[row].g_slot[slot].u_tile.busy_col;
         wire [LAYERS-1:0] parity = dut.g_row[row].g_slot[slot].u_tile.parity_col;
         wire [`KUF_LAYER_W-1:0] layers = dut.g_row[row].g_slot[slot].u_tile.cfg_layers;
         wire take_scan = dut.g_row[row].g_slot[slot].u_tile.u_select.take_scan;
@@ -462,10 +470,13 @@ module kuf_array_formal #(
           assign in_window[layer_index] = layer_index < layers;
         end
 
+        wire [`KUF_ACC_OP_W-1:0] tile_op = dut.g_row[row].g_slot[slot].u_tile.acc_op;
+        wire tile_load = dut.tile_valid[TILE*3+1];
+        wire tile_read = dut.tile_valid[TILE*3+2] && (tile_op == `KUF_ACC_READ || tile_op == `KUF_ACC_READ_MARK);
         wire r1_scan = r1_valid && r1_source == SOURCE_SCAN;
         wire r1_message = r1_valid && r1_source == SOURCE_MESSAGE;
         wire outputs_clear = ~|lo_req && ~|lo_ack && !push_up && !push_down && !tok_valid;
-        wire phase_kind = (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
+        wire phase_kind = (phase == PHASE_GROW) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
 
         assign tile_transport[TILE] = |lo_req || |lo_ack || |li_req || |li_ack || push_up ||
             push_down || tok_valid;
@@ -477,6 +488,7 @@ module kuf_array_formal #(
         always @(posedge clk) begin
           if (rst_n) begin
             `KUF_LEMMA(a_phase, phase == tile_phase_reg);
+            `KUF_LEMMA(a_contact, dut.g_row[row].g_slot[slot].u_tile.contact_pass_reg == tile_contact_reg);
             `KUF_LEMMA(a_tile_inputs, dut.tile_valid[TILE*3+:3] ==
                 {acc_delay[LEVELS], load_delay[LEVELS], cmd_delay[LEVELS]});
             if (past_valid) `KUF_LEMMA(a_layers, layers == cfg_layers);
@@ -484,12 +496,12 @@ module kuf_array_formal #(
             if (r1_scan) `KUF_LEMMA(a_scan_alone, outputs_clear);
             if (r1_scan && !cmd_delay[LEVELS+1]) `KUF_LEMMA(a_scan_kind, r1_kind == phase);
             if (phase != PHASE_IDLE && (|lo_req || push_up || push_down))
-              `KUF_LEMMA(a_message_kind, phase != PHASE_GROW && msg_kind == phase_kind);
-            if (phase != PHASE_IDLE && r1_message)
-              `KUF_LEMMA(a_job_kind, phase != PHASE_GROW && r1_kind == {1'b0, phase_kind});
-            if (phase == PHASE_GROW) `KUF_LEMMA(a_grow_silent, !tile_transport[TILE]);
+              `KUF_LEMMA(a_message_kind, msg_kind == phase_kind);
+            if (phase != PHASE_IDLE && r1_message) `KUF_LEMMA(a_job_kind, r1_kind == {1'b0, phase_kind});
             if (phase != PHASE_MERGE) `KUF_LEMMA(a_no_token, !tok_valid);
-            if (phase == PHASE_IDLE) `KUF_LEMMA(a_idle_still, !tile_transport[TILE] && !tile_job[TILE]);
+            if (tile_load || tile_read) `KUF_LEMMA(a_idle_inputs, phase == PHASE_IDLE);
+            if (phase == PHASE_IDLE)
+              `KUF_LEMMA(a_idle_still, !tile_transport[TILE] && !r1_message && (!r1_scan || load_delay[LEVELS+1]));
           end
         end
 
@@ -497,8 +509,8 @@ module kuf_array_formal #(
         // one less in each later handshake state, and the state after the
         // receiver takes it also stands for the job it gives the receiver. A
         // time push and any other job in stage 1 weigh 1, a scan in stage 1
-        // also what it sends, a scan picked in stage 0 the most a scan can
-        // send, and every vertex with work left VERTEX_WEIGHT.
+        // also what it sends, and a scan picked in stage 0 the most a scan
+        // can send.
         wire [4*LINKS-1:0] link_weight;
         reg [LAYERS-1:0] scanned;
         reg [7:0] flight;
@@ -543,50 +555,24 @@ module kuf_array_formal #(
           if (take_scan) flight = flight + SCAN_WEIGHT;
         end
 
-        // GROW sends nothing, so its measure is the scan pipeline and the
-        // vertices left, and it falls in each tile on its own
-        wire [9:0] grow_measure = r1_valid + (take_scan ? GROW_SCAN_WEIGHT : 0) +
-            GROW_VERTEX_WEIGHT * popcount(parity & ~busy & in_window & ~scanned);
-        wire [9:0] odd_measure = flight + VERTEX_WEIGHT * (popcount(~parity & in_window) +
-            popcount(busy & in_window & ~scanned));
+        // GROW measure. A vertex that is neither odd nor busy can still turn
+        // odd and then be scanned, so it weighs twice VERTEX_WEIGHT, and an
+        // odd vertex that is not yet busy or scanned weighs it once.
+        wire [9:0] grow_measure = flight + VERTEX_WEIGHT * (popcount(~busy & in_window & ~scanned) +
+            popcount(~parity & ~busy & in_window));
         reg [9:0] grow_past = 10'd0;
-        reg [9:0] odd_past = 10'd0;
 
         always @(posedge clk) begin
           grow_past <= grow_measure;
-          odd_past <= odd_measure;
         end
 
         assign tile_grow_fell[TILE] = grow_measure < grow_past;
-        assign tile_odd_fell[TILE] = odd_measure < odd_past;
 
 `ifdef KUF_FORMAL_CPL_GROW
-        wire grow_counting = rst_n && idle_reg >= REST_START && tile_phase_reg == PHASE_GROW;
-        reg [3:0] grow_stall_reg = 4'd0;
-
         always @(posedge clk) begin
-          if (!grow_counting || grow_measure == 10'd0 || tile_grow_fell[TILE]) begin
-            grow_stall_reg <= 4'd0;
-          end else if (grow_stall_reg != 4'hf) begin
-            grow_stall_reg <= grow_stall_reg + 1'b1;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (grow_counting) begin
+          if (rst_n && idle_reg >= REST_START && tile_phase_reg == PHASE_GROW) begin
             a_grow_bounded : assert (grow_measure <= GROW_TILE_MAX);
             if (idle_reg > REST_START) a_grow_shrinks : assert (grow_measure <= grow_past);
-            a_grow_tile_step : assert (grow_stall_reg < PHASE_STEP);
-            if (grow_measure == 10'd0) a_grow_tile_still : assert (!tile_r1[TILE] && !tile_work[TILE]);
-          end
-        end
-`endif
-
-`ifdef KUF_FORMAL_CPL_ODD
-        always @(posedge clk) begin
-          if (rst_n && idle_reg >= REST_START && tile_phase_reg == PHASE_ODD) begin
-            a_odd_bounded : assert (odd_measure <= ODD_TILE_MAX);
-            if (idle_reg > REST_START) a_odd_shrinks : assert (odd_measure <= odd_past);
           end
         end
 `endif
@@ -628,22 +614,6 @@ module kuf_array_formal #(
   );
 `endif
 
-`ifdef KUF_FORMAL_CPL_ODD
-  kuf_formal_budget #(
-      .STEP (PHASE_STEP),
-      .START(REST_START),
-      .TAIL (STILL_TAIL)
-  ) u_odd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_phase   (tile_phase_reg == PHASE_ODD),
-      .rest       (idle_reg),
-      .fell       (|tile_odd_fell),
-      .still      (array_still),
-      .root_active(cpl_active)
-  );
-`endif
-
   // Witnesses that the bounds are reached, run as proofs that must fail
 `ifdef KUF_FORMAL_REACH_CPL_IDLE
   always @(posedge clk) begin
@@ -658,10 +628,17 @@ module kuf_array_formal #(
   end
 `endif
 
-`ifdef KUF_FORMAL_REACH_CPL_ODD
+`ifdef KUF_FORMAL_REACH_CPL_STEP
+  // A stall needs a MERGE that fills edges before the GROW, which is too deep
+  // for the full input space, so this witness runs on one layer without time
+  // edges or accesses and with every token taken at once.
+  always @* begin
+    assume (cfg_layers == 1 && !cfg_time_edges && !acc_valid && token_ready);
+  end
+
   always @(posedge clk) begin
-    if (rst_n && tile_phase_reg == PHASE_ODD && idle_reg >= REST_START)
-      r_odd_late : assert (!(u_odd.stall_reg == PHASE_STEP - 1 && idle_reg >= `KUF_FORMAL_REACH_CPL_ODD));
+    if (rst_n && tile_phase_reg == PHASE_GROW && idle_reg >= REST_START)
+      r_grow_stall : assert (!(u_grow.stall_reg == PHASE_STEP - 1 && idle_reg >= `KUF_FORMAL_REACH_CPL_STEP));
   end
 `endif
 `endif

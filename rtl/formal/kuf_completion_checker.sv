@@ -17,6 +17,7 @@ module kuf_completion_checker #(
     input logic [  `KUF_CMD_W-1:0] cmd_code,
     input logic                    load_valid,
     input logic                    acc_valid,
+    input logic [`KUF_ACC_OP_W-1:0] acc_op,
     input logic [`KUF_LAYER_W-1:0] cfg_layers,
     input logic                    token_valid,
     input logic                    token_ready,
@@ -40,16 +41,11 @@ module kuf_completion_checker #(
   localparam int SCAN_WEIGHT = 1 + LINK_MAX * LINKS + 2;
   localparam int VERTEX_WEIGHT = SCAN_WEIGHT + 1;
   localparam int FLIGHT_MAX = LINK_MAX * LINKS + 2 + 1 + SCAN_WEIGHT;
-  localparam int ODD_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
-  localparam int GROW_SCAN_WEIGHT = 2;
-  localparam int GROW_VERTEX_WEIGHT = GROW_SCAN_WEIGHT + 1;
-  localparam int GROW_TILE_MAX = GROW_VERTEX_WEIGHT * LAYERS;
-  localparam int GROW_BOUND = REST_START + PHASE_STEP * (GROW_TILE_MAX + 1) + STILL_TAIL;
-  localparam int ODD_BOUND = REST_START + PHASE_STEP * (TILES * ODD_TILE_MAX + 2) + STILL_TAIL;
+  localparam int GROW_TILE_MAX = 2 * VERTEX_WEIGHT * LAYERS + FLIGHT_MAX;
+  localparam int GROW_BOUND = REST_START + PHASE_STEP * (TILES * GROW_TILE_MAX + 2) + STILL_TAIL;
   localparam bit MEASURED = LINK_SLICES <= 1;
   localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_MERGE = 2'd1;
-  localparam logic [1:0] PHASE_ODD = 2'd2;
   localparam logic [1:0] PHASE_GROW = 2'd3;
   localparam logic [1:0] SOURCE_MESSAGE = 2'd2;
   localparam logic [1:0] SOURCE_SCAN = 2'd3;
@@ -57,7 +53,6 @@ module kuf_completion_checker #(
   function automatic logic [1:0] phase_of(input logic [`KUF_CMD_W-1:0] code);
     case (code)
       `KUF_CMD_MERGE: return PHASE_MERGE;
-      `KUF_CMD_ODD: return PHASE_ODD;
       `KUF_CMD_GROW: return PHASE_GROW;
       default: return PHASE_IDLE;
     endcase
@@ -79,9 +74,12 @@ module kuf_completion_checker #(
   logic loading;
   logic [LEVELS+1:1] cmd_delay;
   logic [`KUF_CMD_W-1:0] code_delay[LEVELS];
-  logic [LEVELS:1] load_delay;
+  logic [LEVELS+1:1] load_delay;
   logic [LEVELS:1] acc_delay;
+  logic [LEVELS:1] read_delay;
   logic [1:0] tile_phase;
+  logic contact;
+  logic tile_contact;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,7 +93,10 @@ module kuf_completion_checker #(
       cmd_delay <= '0;
       load_delay <= '0;
       acc_delay <= '0;
+      read_delay <= '0;
       tile_phase <= PHASE_IDLE;
+      contact <= 1'b0;
+      tile_contact <= 1'b0;
     end else begin
       rest <= (env_event || (token_valid && !token_ready)) ? 0 : rest + 1;
       since <= env_event ? 0 : since + 1;
@@ -105,11 +106,16 @@ module kuf_completion_checker #(
         last_cmd <= cmd_code;
         loaded <= 1'b1;
         loading <= cmd_code == `KUF_CMD_LOAD;
+        if (cmd_code == `KUF_CMD_PEEL) contact <= 1'b1;
+        if (cmd_code == `KUF_CMD_LOAD) contact <= 1'b0;
       end
       cmd_delay <= {cmd_delay[LEVELS:1], cmd_valid};
-      load_delay <= {load_delay, load_valid};
+      load_delay <= {load_delay[LEVELS:1], load_valid};
       acc_delay <= {acc_delay, acc_valid};
+      read_delay <= {read_delay, acc_valid && (acc_op == `KUF_ACC_READ || acc_op == `KUF_ACC_READ_MARK)};
       if (cmd_delay[LEVELS]) tile_phase <= phase_of(code_delay[LEVELS-1]);
+      if (cmd_delay[LEVELS] && code_delay[LEVELS-1] == `KUF_CMD_PEEL) tile_contact <= 1'b1;
+      if (cmd_delay[LEVELS] && code_delay[LEVELS-1] == `KUF_CMD_LOAD) tile_contact <= 1'b0;
     end
     code_delay[0] <= cmd_code;
     for (int stage = 1; stage < LEVELS; stage++) code_delay[stage] <= code_delay[stage-1];
@@ -120,6 +126,11 @@ module kuf_completion_checker #(
 
   a_phase_follows :
   assert property (@(posedge clk) disable iff (!rst_n) !(|cmd_delay[LEVELS:1]) |-> tile_phase == phase_of(last_cmd));
+  a_contact_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|cmd_delay[LEVELS:1]) |-> tile_contact == contact);
+  a_contact_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_cmd == `KUF_CMD_LOAD || last_cmd == `KUF_CMD_PEEL |-> contact == (last_cmd == `KUF_CMD_PEEL));
   a_loading :
   assert property (@(posedge clk) disable iff (!rst_n) loading |-> last_cmd == `KUF_CMD_LOAD);
   a_unloaded :
@@ -130,7 +141,7 @@ module kuf_completion_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (rest >= 1 |-> !cmd_delay[1] && !load_delay[1] && !acc_delay[1]) and
       (rest >= 2 |-> !cmd_delay[2] && !load_delay[LEVELS] && !acc_delay[LEVELS]) and
-      (rest >= LEVELS + 1 |-> !cmd_delay[LEVELS+1]));
+      (rest >= LEVELS + 1 |-> !cmd_delay[LEVELS+1] && !load_delay[LEVELS+1]));
 
   genvar stage;
   generate
@@ -159,7 +170,6 @@ module kuf_completion_checker #(
   logic [TILES-1:0] tile_r1;
   logic [TILES-1:0] tile_work;
   logic [TILES-1:0] tile_grow_fell;
-  logic [TILES-1:0] tile_odd_fell;
 
   genvar row;
   genvar slot;
@@ -184,7 +194,8 @@ module kuf_completion_checker #(
         wire push_down = kuf_tile_array.g_row[row].g_slot[slot].u_tile.push_down_reg;
         wire tok_valid = kuf_tile_array.g_row[row].g_slot[slot].u_tile.tok_valid_reg;
         wire msg_kind = kuf_tile_array.g_row[row].g_slot[slot].u_tile.msg_kind_reg;
-        wire [LAYERS-1:0] busy = kuf_tile_array.g_row[row].g_slot[slot].u_tile.busy_reg;
+        wire [LAYERS-1:0] busy = kuf_tile_array.g_row[row].g_slot[slot].u_tile.busy_col;
+        wire contact_pass = kuf_tile_array.g_row[row].g_slot[slot].u_tile.contact_pass_reg;
         wire [LAYERS-1:0] parity = kuf_tile_array.g_row[row].g_slot[slot].u_tile.parity_col;
         wire [`KUF_LAYER_W-1:0] layers = kuf_tile_array.g_row[row].g_slot[slot].u_tile.cfg_layers;
         wire take_scan = kuf_tile_array.g_row[row].g_slot[slot].u_tile.u_select.take_scan;
@@ -197,7 +208,7 @@ module kuf_completion_checker #(
         wire r1_scan = r1_valid && r1_source == SOURCE_SCAN;
         wire r1_message = r1_valid && r1_source == SOURCE_MESSAGE;
         wire outputs_clear = ~|lo_req && ~|lo_ack && !push_up && !push_down && !tok_valid;
-        wire phase_kind = (phase == PHASE_ODD) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
+        wire phase_kind = (phase == PHASE_GROW) ? `KUF_KIND_ODD : `KUF_KIND_ROOT;
 
         assign tile_transport[TILE] = |lo_req || |lo_ack || |in_req || |in_ack || push_up ||
             push_down || tok_valid;
@@ -208,6 +219,14 @@ module kuf_completion_checker #(
 
         a_phase :
         assert property (@(posedge clk) disable iff (!rst_n) phase == tile_phase);
+        a_contact :
+        assert property (@(posedge clk) disable iff (!rst_n) contact_pass == tile_contact);
+        // The random testbench also reads after a quiet MERGE, which the
+        // tile allows, so a read here only needs a tile with nothing pending.
+        a_idle_inputs :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            load_delay[LEVELS] || read_delay[LEVELS] |->
+            phase == PHASE_IDLE || (!load_delay[LEVELS] && !tile_transport[TILE] && !tile_job[TILE]));
         a_tile_inputs :
         assert property (@(posedge clk) disable iff (!rst_n)
             tile_valid[TILE*3+:3] == {acc_delay[LEVELS], load_delay[LEVELS], cmd_delay[LEVELS]});
@@ -222,26 +241,22 @@ module kuf_completion_checker #(
         assert property (@(posedge clk) disable iff (!rst_n) r1_scan && !cmd_delay[LEVELS+1] |-> r1_kind == phase);
         a_message_kind :
         assert property (@(posedge clk) disable iff (!rst_n)
-            phase != PHASE_IDLE && (|lo_req || push_up || push_down) |-> phase != PHASE_GROW && msg_kind == phase_kind);
+            phase != PHASE_IDLE && (|lo_req || push_up || push_down) |-> msg_kind == phase_kind);
         a_job_kind :
         assert property (@(posedge clk) disable iff (!rst_n)
-            phase != PHASE_IDLE && r1_message |-> phase != PHASE_GROW && r1_kind == {1'b0, phase_kind});
-        a_grow_silent :
-        assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_GROW |-> !tile_transport[TILE]);
+            phase != PHASE_IDLE && r1_message |-> r1_kind == {1'b0, phase_kind});
         a_no_token :
         assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_MERGE |-> !tok_valid);
         a_idle_still :
         assert property (@(posedge clk) disable iff (!rst_n)
-            phase == PHASE_IDLE |-> !tile_transport[TILE] && !tile_job[TILE]);
+            phase == PHASE_IDLE |-> !tile_transport[TILE] && !r1_message && (!r1_scan || load_delay[LEVELS+1]));
 
         // Tile measures, as the proof defines them
         logic [4*LINKS-1:0] link_weight;
         logic [LAYERS-1:0] scanned;
         int unsigned flight;
         int unsigned grow_measure;
-        int unsigned odd_measure;
         int unsigned grow_past;
-        int unsigned odd_past;
 
         for (port = 0; port < LINKS; port++) begin : g_port
           localparam int PEER_ROW = row - 1 + 2 * (port / 2);
@@ -287,45 +302,21 @@ module kuf_completion_checker #(
           if (r1_valid && !(r1_message && r1_port < LINKS)) flight += 1;
           if (r1_scan) flight += LINK_MAX * ones(send[LINKS-1:0]) + send[`KUF_PORT_UP] + send[`KUF_PORT_DOWN];
           if (take_scan) flight += SCAN_WEIGHT;
-          grow_measure = r1_valid + (take_scan ? GROW_SCAN_WEIGHT : 0) +
-              GROW_VERTEX_WEIGHT * ones(parity & ~busy & in_window & ~scanned);
-          odd_measure = flight + VERTEX_WEIGHT * (ones(~parity & in_window) + ones(busy & in_window & ~scanned));
+          grow_measure = flight + VERTEX_WEIGHT * (ones(~busy & in_window & ~scanned) +
+              ones(~parity & ~busy & in_window));
         end
 
-        always_ff @(posedge clk) begin
-          grow_past <= grow_measure;
-          odd_past <= odd_measure;
-        end
+        always_ff @(posedge clk) grow_past <= grow_measure;
 
         assign tile_grow_fell[TILE] = grow_measure < grow_past;
-        assign tile_odd_fell[TILE] = odd_measure < odd_past;
-
-        // GROW sends nothing, so its measure holds with any number of slices
-        int unsigned grow_wait;
-        wire tile_grow_counting = tile_phase == PHASE_GROW && rest >= REST_START;
-
-        always_ff @(posedge clk)
-          grow_wait <= (!rst_n || !tile_grow_counting || grow_measure == 0 || tile_grow_fell[TILE]) ? 0 :
-              grow_wait + 1;
-
-        a_grow_bounded :
-        assert property (@(posedge clk) disable iff (!rst_n) tile_grow_counting |-> grow_measure <= GROW_TILE_MAX);
-        a_grow_shrinks :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            rest > REST_START && tile_phase == PHASE_GROW |-> grow_measure <= grow_past);
-        a_grow_tile_step :
-        assert property (@(posedge clk) disable iff (!rst_n) tile_grow_counting |-> grow_wait < PHASE_STEP);
-        a_grow_tile_still :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            tile_grow_counting && grow_measure == 0 |-> !tile_r1[TILE] && !tile_work[TILE]);
 
         if (MEASURED) begin : g_measured
-          a_odd_bounded :
+          a_grow_bounded :
           assert property (@(posedge clk) disable iff (!rst_n)
-              rest >= REST_START && tile_phase == PHASE_ODD |-> odd_measure <= ODD_TILE_MAX);
-          a_odd_shrinks :
+              rest >= REST_START && tile_phase == PHASE_GROW |-> grow_measure <= GROW_TILE_MAX);
+          a_grow_shrinks :
           assert property (@(posedge clk) disable iff (!rst_n)
-              rest > REST_START && tile_phase == PHASE_ODD |-> odd_measure <= odd_past);
+              rest > REST_START && tile_phase == PHASE_GROW |-> grow_measure <= grow_past);
         end
       end
     end
@@ -346,39 +337,29 @@ module kuf_completion_checker #(
   a_idle_done :
   assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_IDLE && rest >= IDLE_BOUND |-> !cpl_active);
 
-  // Progress of GROW and ODD, and the bounds that follow from it
+  // Progress of GROW, and the bound that follows from it
   int unsigned grow_stall;
-  int unsigned odd_stall;
   int unsigned still_count;
   logic still_past;
 
   wire grow_counting = tile_phase == PHASE_GROW && rest >= REST_START;
-  wire odd_counting = tile_phase == PHASE_ODD && rest >= REST_START;
 
   always_ff @(posedge clk) begin
     still_past <= array_still;
     grow_stall <= (!rst_n || !grow_counting || array_still || (|tile_grow_fell)) ? 0 : grow_stall + 1;
-    odd_stall <= (!rst_n || !odd_counting || array_still || (|tile_odd_fell)) ? 0 : odd_stall + 1;
-    still_count <= (!rst_n || !(grow_counting || odd_counting) || !array_still) ? 0 : still_count + 1;
+    still_count <= (!rst_n || !grow_counting || !array_still) ? 0 : still_count + 1;
   end
-
-  a_grow_step :
-  assert property (@(posedge clk) disable iff (!rst_n) grow_counting |-> grow_stall < PHASE_STEP);
-  a_grow_done :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_GROW && rest >= GROW_BOUND |-> !cpl_active);
 
   generate
     if (MEASURED) begin : g_progress
-      a_odd_step :
-      assert property (@(posedge clk) disable iff (!rst_n) odd_counting |-> odd_stall < PHASE_STEP);
+      a_grow_step :
+      assert property (@(posedge clk) disable iff (!rst_n) grow_counting |-> grow_stall < PHASE_STEP);
       a_stays_still :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (grow_counting || odd_counting) && rest > REST_START && still_past |-> array_still);
+      assert property (@(posedge clk) disable iff (!rst_n) grow_counting && rest > REST_START && still_past |-> array_still);
       a_root_quiet :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (grow_counting || odd_counting) && still_count >= STILL_TAIL |-> !cpl_active);
-      a_odd_done :
-      assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_ODD && rest >= ODD_BOUND |-> !cpl_active);
+      assert property (@(posedge clk) disable iff (!rst_n) grow_counting && still_count >= STILL_TAIL |-> !cpl_active);
+      a_grow_done :
+      assert property (@(posedge clk) disable iff (!rst_n) tile_phase == PHASE_GROW && rest >= GROW_BOUND |-> !cpl_active);
     end
   endgenerate
 
@@ -398,6 +379,7 @@ bind kuf_tile_array kuf_completion_checker #(
     .cmd_code       (cmd_code),
     .load_valid     (load_valid),
     .acc_valid      (acc_valid),
+    .acc_op         (acc_op),
     .cfg_layers     (cfg_layers),
     .token_valid    (token_valid),
     .token_ready    (token_ready),

@@ -20,6 +20,7 @@ module kuf_formal_rules #(
     input  wire                     load_valid,
     input  wire [ `KUF_LAYER_W-1:0] load_layer,
     input  wire                     acc_valid,
+    input  wire [`KUF_ACC_OP_W-1:0] acc_op,
     input  wire [ `KUF_LAYER_W-1:0] acc_layer,
     input  wire [  `KUF_TILE_W-1:0] acc_tile,
     input  wire                     phase_over,
@@ -91,27 +92,34 @@ module kuf_formal_rules #(
   end
 
   // LOAD first with every layer in order, PEEL between a decode and the next
-  // LOAD, commands only once the phase is over, and never a load and an
-  // access in one cycle
+  // LOAD, commands only once the phase is over, load beats after LOAD and,
+  // as contact jobs, after PEEL, reads only after PEEL, and never a load and
+  // an access in one cycle
   reg loaded_reg = 1'b0;
   reg loading_reg = 1'b0;
   reg decoding_reg = 1'b0;
+  reg peeled_reg = 1'b0;
   reg [`KUF_LAYER_W-1:0] load_count_reg = {`KUF_LAYER_W{1'b0}};
 
   wire loads_done = loading_reg && (load_count_reg == cfg_layers);
   wire cmd_allowed = loading_reg ? loads_done : (!loaded_reg || phase_over);
+  wire known_cmd = cmd_code == `KUF_CMD_LOAD || cmd_code == `KUF_CMD_MERGE || cmd_code == `KUF_CMD_GROW ||
+      cmd_code == `KUF_CMD_PEEL;
+  wire acc_read = acc_op == `KUF_ACC_READ || acc_op == `KUF_ACC_READ_MARK;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       loaded_reg <= 1'b0;
       loading_reg <= 1'b0;
       decoding_reg <= 1'b0;
+      peeled_reg <= 1'b0;
       load_count_reg <= {`KUF_LAYER_W{1'b0}};
     end else if (cmd_valid) begin
       loading_reg <= (cmd_code == `KUF_CMD_LOAD);
       loaded_reg <= 1'b1;
+      peeled_reg <= (cmd_code == `KUF_CMD_PEEL);
       load_count_reg <= {`KUF_LAYER_W{1'b0}};
-      if (cmd_code == `KUF_CMD_MERGE || cmd_code == `KUF_CMD_ODD || cmd_code == `KUF_CMD_GROW) begin
+      if (cmd_code == `KUF_CMD_MERGE || cmd_code == `KUF_CMD_GROW) begin
         decoding_reg <= 1'b1;
       end else if (cmd_code == `KUF_CMD_PEEL) begin
         decoding_reg <= 1'b0;
@@ -127,18 +135,19 @@ module kuf_formal_rules #(
     end
     if (cmd_valid) begin
       assume (cmd_allowed);
-      assume (cmd_code >= `KUF_CMD_LOAD && cmd_code <= `KUF_CMD_PEEL);
+      assume (known_cmd);
       assume (loaded_reg || cmd_code == `KUF_CMD_LOAD);
       assume (cmd_code != `KUF_CMD_LOAD || !decoding_reg);
       assume (!load_valid && !acc_valid);
     end
     if (load_valid) begin
-      assume (loading_reg && !loads_done);
-      assume (load_layer == load_count_reg);
+      assume ((loading_reg && !loads_done && load_layer == load_count_reg) ||
+          (peeled_reg && load_layer < cfg_layers));
       assume (!acc_valid);
     end
     if (acc_valid) begin
       assume (loaded_reg && !loading_reg);
+      assume (peeled_reg || !acc_read);
       assume (acc_layer < cfg_layers);
       assume (acc_tile < TILES);
     end

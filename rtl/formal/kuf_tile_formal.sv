@@ -207,6 +207,7 @@ module kuf_tile_formal #(
       .load_valid       (load_valid),
       .load_layer       (load_layer),
       .acc_valid        (acc_valid),
+      .acc_op           (acc_op),
       .acc_layer        (acc_layer),
       .acc_tile         (acc_tile),
       .phase_over       (calm_reg == 2'd3),

@@ -88,7 +88,6 @@
 `define KUF_CMD_NOP         3'd0
 `define KUF_CMD_LOAD        3'd1
 `define KUF_CMD_MERGE       3'd2
-`define KUF_CMD_ODD         3'd3
 `define KUF_CMD_GROW        3'd4
 `define KUF_CMD_PEEL        3'd5
 

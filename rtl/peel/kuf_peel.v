@@ -5,7 +5,9 @@
 // CREDITS reads in flight, marking each vertex as it is listed. A CAM of the
 // recently listed vertices covers marks that have not reached the array yet.
 // The reverse pass (kuf_peel_reverse) then walks the list backwards and emits
-// the parent edge of every vertex left with a defect.
+// the parent edge of every vertex left with a defect. A boundary root first
+// has the array write every vertex's boundary contact into its parity bit,
+// one load beat a layer, and the list then starts from the contact vertices.
 
 `include "kuf_defs.vh"
 
@@ -20,8 +22,8 @@ module kuf_peel #(
     input wire rst_n,
 
     input  wire                    start,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KUF_LAYER_W-1:0] start_layers,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KUF_LAYER_W-1:0] start_commit_layers,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                    done,
@@ -30,6 +32,9 @@ module kuf_peel #(
     output wire [`KUF_ACC_OP_W-1:0] acc_op,
     output wire [ `KUF_LAYER_W-1:0] acc_layer,
     output wire [  `KUF_TILE_W-1:0] acc_tile,
+
+    output wire                    contact_valid,
+    output wire [`KUF_LAYER_W-1:0] contact_layer,
 
     input wire                   resp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -67,9 +72,9 @@ module kuf_peel #(
   localparam KEY_W = LAYER_W + TILE_W;
   localparam CREDIT_W = $clog2(CREDITS);
 
-  // The min tree shows a mark or a mode change issued in cycle c from cycle
-  // c + ACC_LATENCY + MIN_DEPTH on. Two more cycles cover the tile's leaf
-  // register and the sample register here.
+  // The min tree shows a mark, a contact beat or a mode change issued in
+  // cycle c from cycle c + ACC_LATENCY + MIN_DEPTH on. Two more cycles cover
+  // the tile's leaf register and the sample register here.
   localparam SETTLE = ACC_LATENCY + MIN_DEPTH + 2;
   localparam SETTLE_W = $clog2(SETTLE + 1);
 
@@ -96,40 +101,14 @@ module kuf_peel #(
   localparam [3:0] ST_REVERSE = 4'd7;
   localparam [3:0] ST_END = 4'd8;
   localparam [3:0] ST_DRAIN = 4'd9;
-
-  // Tiles in odd rows, for the diagonal neighbour offsets; the table covers
-  // every tile index so that no lookup runs past its end
-  localparam TILE_CODES = 1 << TILE_W;
-
-  function [TILE_CODES-1:0] odd_row_tiles;
-    input integer slots;
-    integer tile;
-    begin
-      for (tile = 0; tile < TILE_CODES; tile = tile + 1) begin
-        odd_row_tiles[tile] = (tile < TILES) && (((tile / slots) % 2) == 1);
-      end
-    end
-  endfunction
-
-  localparam [TILE_CODES-1:0] ODD_ROW = odd_row_tiles(SLOTS);
-
-  // Port seen from the far end of an edge
-  function [PORT_W-1:0] far_port;
-    input [PORT_W-1:0] port;
-    begin
-      case (port)
-        `KUF_PORT_UP: far_port = `KUF_PORT_DOWN;
-        `KUF_PORT_DOWN: far_port = `KUF_PORT_UP;
-        default: far_port = {1'b0, 2'd3 - port[1:0]};
-      endcase
-    end
-  endfunction
+  localparam [3:0] ST_CONTACT = 4'd10;
 
   reg     [              3:0] state_reg;
   reg     [              3:0] state_next;
   reg     [     SETTLE_W-1:0] settle_reg;
   reg                         min_mode_reg;
   reg                         min_mode_next;
+  reg     [      LAYER_W-1:0] layers_reg;
 
   // Access request register
   reg                         acc_valid_reg;
@@ -141,6 +120,13 @@ module kuf_peel #(
   reg     [      LAYER_W-1:0] acc_layer_next;
   reg     [       TILE_W-1:0] acc_tile_next;
   wire                        acc_marks;
+
+  // Contact beat register
+  reg                         contact_valid_reg;
+  reg     [      LAYER_W-1:0] contact_layer_reg;
+  reg                         contact_valid_next;
+  reg     [      LAYER_W-1:0] contact_layer_next;
+  wire                        contact_last;
 
   // List pointers
   reg     [      INDEX_W-1:0] tail_reg;
@@ -214,10 +200,10 @@ module kuf_peel #(
   wire    [   `KUF_PORTS-1:0] head_cand;
   wire    [      LAYER_W-1:0] head_layer;
   wire    [       TILE_W-1:0] head_tile;
-  wire                        head_odd_row;
-  reg     [       PORT_W-1:0] cand_port;
-  reg     [      LAYER_W-1:0] cand_layer;
-  reg     [       TILE_W-1:0] cand_tile;
+  wire    [       PORT_W-1:0] cand_port;
+  wire    [       PORT_W-1:0] cand_far_port;
+  wire    [      LAYER_W-1:0] cand_layer;
+  wire    [       TILE_W-1:0] cand_tile;
   wire                        cand_hit;
   wire                        expand;
   wire                        retire;
@@ -265,44 +251,22 @@ module kuf_peel #(
   assign head_cand = slot_cand_reg[head_slot];
   assign head_layer = slot_layer_reg[head_slot];
   assign head_tile = slot_tile_reg[head_slot];
-  assign head_odd_row = ODD_ROW[head_tile];
   assign expand = (state_reg == ST_BFS) && head_returned && (head_cand != {`KUF_PORTS{1'b0}});
   assign retire = (state_reg == ST_BFS) && head_returned && (head_cand == {`KUF_PORTS{1'b0}});
 
-  // Next candidate in edge order: down, the spatial ports, up
-  always @(*) begin
-    if (head_cand[`KUF_PORT_DOWN]) begin
-      cand_port = `KUF_PORT_DOWN;
-    end else if (head_cand[`KUF_PORT_NW]) begin
-      cand_port = `KUF_PORT_NW;
-    end else if (head_cand[`KUF_PORT_NE]) begin
-      cand_port = `KUF_PORT_NE;
-    end else if (head_cand[`KUF_PORT_SW]) begin
-      cand_port = `KUF_PORT_SW;
-    end else if (head_cand[`KUF_PORT_SE]) begin
-      cand_port = `KUF_PORT_SE;
-    end else begin
-      cand_port = `KUF_PORT_UP;
-    end
-  end
-
-  // Neighbour across the candidate edge
-  always @(*) begin
-    cand_layer = head_layer;
-    cand_tile  = head_tile;
-    case (cand_port)
-      `KUF_PORT_NW:
-      cand_tile = head_tile - SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
-      `KUF_PORT_NE:
-      cand_tile = head_tile - SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
-      `KUF_PORT_SW:
-      cand_tile = head_tile + SLOTS[TILE_W-1:0] - {{(TILE_W - 1) {1'b0}}, head_odd_row};
-      `KUF_PORT_SE:
-      cand_tile = head_tile + SLOTS[TILE_W-1:0] + {{(TILE_W - 1) {1'b0}}, !head_odd_row};
-      `KUF_PORT_UP: cand_layer = head_layer + 1'b1;
-      default: cand_layer = head_layer - 1'b1;
-    endcase
-  end
+  // Next candidate in edge order and the vertex across it
+  kuf_peel_neighbour #(
+      .SLOTS(SLOTS),
+      .TILES(TILES)
+  ) u_neighbour (
+      .cand     (head_cand),
+      .layer    (head_layer),
+      .tile     (head_tile),
+      .port     (cand_port),
+      .far_port (cand_far_port),
+      .far_layer(cand_layer),
+      .far_tile (cand_tile)
+  );
 
   kuf_peel_cam #(
       .DEPTH(CAM_DEPTH),
@@ -339,7 +303,7 @@ module kuf_peel #(
     enq_valid  = 1'b0;
     enq_layer  = cand_layer;
     enq_tile   = cand_tile;
-    enq_port   = far_port(cand_port);
+    enq_port   = cand_far_port;
     enq_parent = head_reg;
     if (state_reg == ST_SPLIT) begin
       enq_valid  = split_out_valid;
@@ -382,9 +346,10 @@ module kuf_peel #(
           state_next = ST_SETTLE;
         end
       end
-      // The tree turns to BOUNDARY mode while the root is read, so that a
-      // boundary root finds it half settled. A vertex root turns it back in
-      // the cycle of its first mark, which costs no extra settling.
+      // The tree turns to BOUNDARY mode while the root is read. A vertex
+      // root turns it back in the cycle of its first mark, which costs no
+      // extra settling, and a boundary root settles again after its contact
+      // pass.
       ST_SETTLE: begin
         if (min_sample) begin
           if (min_valid) begin
@@ -400,7 +365,7 @@ module kuf_peel #(
           pointers_clear = 1'b1;
           if (resp_root == {`KUF_ID_W{1'b0}}) begin
             pointers_boundary = 1'b1;
-            state_next = ST_GATHER_SETTLE;
+            state_next = contact_last ? ST_GATHER_SETTLE : ST_CONTACT;
           end else if (root_direct) begin
             min_mode_next = `KUF_MIN_DEFECT;
             state_next = ST_BFS;
@@ -413,6 +378,11 @@ module kuf_peel #(
       ST_SPLIT: begin
         if (split_out_valid) begin
           state_next = ST_BFS;
+        end
+      end
+      ST_CONTACT: begin
+        if (contact_last) begin
+          state_next = ST_GATHER_SETTLE;
         end
       end
       ST_GATHER_SETTLE: begin
@@ -492,6 +462,16 @@ module kuf_peel #(
   assign acc_marks = acc_valid_next
                      && ((acc_op_next == `KUF_ACC_MARK) || (acc_op_next == `KUF_ACC_READ_MARK));
 
+  // Contact pass: layer 0 is issued with the boundary root's response, then
+  // one layer a cycle up to the window's top layer
+  always @(*) begin
+    contact_valid_next = (state_reg == ST_CONTACT)
+                         || ((state_reg == ST_ROOT) && resp_valid && (resp_root == {`KUF_ID_W{1'b0}}));
+    contact_layer_next = (state_reg == ST_CONTACT) ? contact_layer_reg + 1'b1 : {LAYER_W{1'b0}};
+  end
+
+  assign contact_last = ({1'b0, contact_layer_next} + 1'b1) >= {1'b0, layers_reg};
+
   // List RAM port
   always @(*) begin
     ram_ce = 1'b0;
@@ -555,20 +535,28 @@ module kuf_peel #(
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       min_mode_reg <= `KUF_MIN_DEFECT;
+      layers_reg <= {LAYER_W{1'b0}};
       settle_reg <= {SETTLE_W{1'b0}};
       acc_valid_reg <= 1'b0;
+      contact_valid_reg <= 1'b0;
+      contact_layer_reg <= {LAYER_W{1'b0}};
       issuer_ready_reg <= 1'b0;
       done_reg <= 1'b0;
       cluster_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       min_mode_reg <= min_mode_next;
-      if ((state_reg == ST_IDLE) || acc_marks || (min_mode_next != min_mode_reg)) begin
+      if ((state_reg == ST_IDLE) && start) begin
+        layers_reg <= start_layers;
+      end
+      if ((state_reg == ST_IDLE) || acc_marks || contact_valid_next || (min_mode_next != min_mode_reg)) begin
         settle_reg <= SETTLE[SETTLE_W-1:0];
       end else if (settle_reg != {SETTLE_W{1'b0}}) begin
         settle_reg <= settle_reg - 1'b1;
       end
       acc_valid_reg <= acc_valid_next;
+      contact_valid_reg <= contact_valid_next;
+      contact_layer_reg <= contact_layer_next;
       if (issuer_read) begin
         issuer_ready_reg <= 1'b1;
       end else if (issuer_issue) begin
@@ -691,6 +679,8 @@ module kuf_peel #(
   assign acc_op = acc_op_reg;
   assign acc_layer = acc_layer_reg;
   assign acc_tile = acc_tile_reg;
+  assign contact_valid = contact_valid_reg;
+  assign contact_layer = contact_layer_reg;
   assign min_mode = min_mode_reg;
   assign done = done_reg;
   assign cluster = cluster_reg;

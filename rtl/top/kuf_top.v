@@ -169,6 +169,8 @@ module kuf_top #(
   wire [                      `KUF_ACC_OP_W-1:0] peel_acc_op;
   wire [                       `KUF_LAYER_W-1:0] peel_acc_layer;
   wire [                        `KUF_TILE_W-1:0] peel_acc_tile;
+  wire                                           peel_contact_valid;
+  wire [                       `KUF_LAYER_W-1:0] peel_contact_layer;
   wire                                           edge_valid;
   wire                                           edge_ready;
   wire                                           edge_end;
@@ -389,6 +391,8 @@ module kuf_top #(
       .peel_acc_op       (peel_acc_op),
       .peel_acc_layer    (peel_acc_layer),
       .peel_acc_tile     (peel_acc_tile),
+      .peel_contact_valid(peel_contact_valid),
+      .peel_contact_layer(peel_contact_layer),
       .desc_valid        (desc_valid),
       .desc_ready        (desc_ready),
       .desc_stream       (desc_stream),
@@ -489,6 +493,8 @@ module kuf_top #(
       .acc_op             (peel_acc_op),
       .acc_layer          (peel_acc_layer),
       .acc_tile           (peel_acc_tile),
+      .contact_valid      (peel_contact_valid),
+      .contact_layer      (peel_contact_layer),
       .resp_valid         (acc_resp_valid),
       .resp_word          (acc_resp_word),
       .resp_down_full     (acc_resp_down_full),

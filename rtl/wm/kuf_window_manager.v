@@ -5,7 +5,8 @@
 // time on the array, the loader streams its rounds out of the syndrome buffer,
 // and parity tokens come back as TOGGLE_PAR accesses. During PEEL the access
 // bus is handed to the peeling engine without a register, so the engine sees
-// the array's own access latency.
+// the array's own access latency, and the engine's contact beats go out on the
+// idle load bus.
 
 `include "kuf_defs.vh"
 
@@ -72,6 +73,8 @@ module kuf_window_manager #(
     input  wire [`KUF_ACC_OP_W-1:0] peel_acc_op,
     input  wire [ `KUF_LAYER_W-1:0] peel_acc_layer,
     input  wire [  `KUF_TILE_W-1:0] peel_acc_tile,
+    input  wire                     peel_contact_valid,
+    input  wire [ `KUF_LAYER_W-1:0] peel_contact_layer,
 
     // Descriptor
     output wire                     desc_valid,
@@ -148,6 +151,8 @@ module kuf_window_manager #(
   wire [                      `KUF_BASIS_W-1:0] loader_basis;
   wire                                          loader_erasure;
   wire                                          loader_last;
+  wire                                          loader_valid;
+  wire [                      `KUF_LAYER_W-1:0] loader_layer;
 
   // Tokens and access bus
   wire                                          peel_mode;
@@ -306,8 +311,8 @@ module kuf_window_manager #(
       .br_ready      (br_ready),
       .br_rdata_valid(br_rdata_valid),
       .br_rdata      (br_rdata),
-      .load_valid    (load_valid),
-      .load_layer    (load_layer),
+      .load_valid    (loader_valid),
+      .load_layer    (loader_layer),
       .load_defect   (load_defect),
       .load_erasure  (load_erasure),
       .load_last     (loader_last)
@@ -333,5 +338,11 @@ module kuf_window_manager #(
   assign acc_op = peel_mode ? peel_acc_op : `KUF_ACC_TOGGLE_PAR;
   assign acc_layer = peel_mode ? peel_acc_layer : toggle_layer;
   assign acc_tile = peel_mode ? peel_acc_tile : toggle_tile;
+
+  // Load bus. Contact beats come only in PEEL, when the loader is idle. The
+  // tiles ignore the defect and erasure fields of a contact beat, so those
+  // keep the loader's last beat.
+  assign load_valid = loader_valid || peel_contact_valid;
+  assign load_layer = peel_contact_valid ? peel_contact_layer : loader_layer;
 
 endmodule

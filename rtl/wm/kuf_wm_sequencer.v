@@ -1,8 +1,8 @@
 // Phase sequencer
 //
 // One window basis at a time: wait for the write-back of the stream's previous
-// window of that basis, LOAD, then MERGE, ODD and GROW until MERGE leaves no
-// odd root, then PEEL and hand the access bus to the peeling engine. A phase
+// window of that basis, LOAD, then MERGE and GROW until MERGE leaves no odd
+// root, then PEEL and hand the access bus to the peeling engine. A phase
 // ends once the completion root, the token root, the token split and every
 // toggle still inside a tile pipeline have been quiet for CPL_DEPTH cycles (at
 // least two), counted only from CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH cycles after
@@ -204,11 +204,7 @@ module kuf_wm_sequencer #(
           case (phase_reg)
             `KUF_CMD_MERGE: begin
               issue_cmd  = 1'b1;
-              issue_code = cpl_odd ? `KUF_CMD_ODD : `KUF_CMD_PEEL;
-            end
-            `KUF_CMD_ODD: begin
-              issue_cmd  = 1'b1;
-              issue_code = `KUF_CMD_GROW;
+              issue_code = cpl_odd ? `KUF_CMD_GROW : `KUF_CMD_PEEL;
             end
             `KUF_CMD_GROW: begin
               issue_cmd  = 1'b1;
