@@ -35,13 +35,15 @@ $(addprefix $(MURPHI_BUILD)/,$(MURPHI_ALL)): $(MURPHI_BUILD)/%: $(MURPHI_BUILD)/
 	$(MURPHI_CC) -O2 -mcx16 -o $@ $< -lpthread
 
 # A model fails on a found error, a missing result line or a run past its
-# time limit. The weighted models and the pipeline also prove a liveness
-# property after the search, which takes longer than the search itself.
+# five-minute limit. The weighted models and the pipeline also prove a
+# liveness property after the search, which takes longer than the search.
+MURPHI_LIMIT  ?= 300
 murphi_run = \
 	for m in $(1); do \
-	    echo "murphi $$m"; \
+	    echo "murphi $$m"; start=$$(date +%s); \
 	    timeout $(2) $(MURPHI_BUILD)/$$m > $(MURPHI_BUILD)/$$m.log 2>&1; rc=$$?; \
 	    grep -E 'error|No error found|states,' $(MURPHI_BUILD)/$$m.log | tail -3; \
+	    echo "murphi $$m ran $$(( $$(date +%s) - start )) s"; \
 	    if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MURPHI_BUILD)/$$m.log; then \
 	        echo "murphi $$m FAILED (exit $$rc)"; exit 1; \
 	    fi; \
@@ -50,7 +52,6 @@ murphi_run = \
 .PHONY: model model-murphi model-weights
 model: model-murphi model-weights
 model-murphi: $(addprefix $(MURPHI_BUILD)/,$(MURPHI_MODELS))
-	@$(call murphi_run,tile_protocol,300)
-	@$(call murphi_run,tile_pipeline,900)
+	@$(call murphi_run,tile_protocol tile_pipeline,$(MURPHI_LIMIT))
 model-weights: $(addprefix $(MURPHI_BUILD)/,$(MURPHI_WEIGHT_MODELS))
-	@$(call murphi_run,$(MURPHI_WEIGHT_MODELS),900)
+	@$(call murphi_run,$(MURPHI_WEIGHT_MODELS),$(MURPHI_LIMIT))

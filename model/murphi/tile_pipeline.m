@@ -1,4 +1,5 @@
 -- Weighted tile pipeline, cycle by cycle, with one neighbour across a spatial port
+-- and the peeling engine's accesses and contact pass
 
 const
   LAYERS: 2;
@@ -13,9 +14,10 @@ type
   growth_t: 0 .. GROWTH_MAX;
   weight_t: 1 .. MAX_WEIGHT;
   port_t: enum { SPATIAL, BOUNDARY, UP, DOWN };
-  phase_t: enum { MERGE, ODD, GROW, DONE };
+  phase_t: enum { MERGE, GROW, PEEL, DONE };
   kind_t: enum { ROOT, ODD_MSG };
-  source_t: enum { TOGGLE, MESSAGE, SCAN };
+  source_t: enum { CONTACT, TOGGLE, READ, MARK, READ_MARK, MESSAGE, SCAN };
+  engine_t: enum { NO_ACCESS, BEAT, READ_ACCESS, MARK_ACCESS, READ_MARK_ACCESS };
   side_t: enum { NO_BOUNDARY, OUR_BOUNDARY, THEIR_BOUNDARY };
   pick_t: 0 .. LAYERS;   -- 0 none, otherwise the layer plus one
   vertex_t: 0 .. 3;      -- our layers 0 and 1, then the neighbour's
@@ -64,6 +66,10 @@ var
   scan_pending: boolean;
   r1_done: boolean;
   cpl_odd: boolean;
+  resp_valid: boolean;
+
+  -- peeling engine: contact beats issued so far in this PEEL
+  contact_beats: 0 .. LAYERS;
 
   -- neighbour vertex of each layer across the spatial port
   nb_root: array [layer_t] of id_t;
@@ -85,8 +91,8 @@ var
   quiet: 0 .. 2;
 
   -- state at the GROW command
-  odd_before: array [layer_t] of boolean;
-  growth_before: array [layer_t] of growth_t;
+  odd_before: array [vertex_t] of boolean;
+  growth_before: array [vertex_t] of growth_t;
   spatial_before: array [layer_t] of boolean;
   time_before: boolean;
   grown: array [layer_t] of boolean;
@@ -192,16 +198,23 @@ begin
   return neighbour_id(v - 2);
 end;
 
-function expected_root(v: vertex_t): id_t;
-var near: array [vertex_t] of boolean; low: id_t;
+function joined(v: vertex_t; u: vertex_t): boolean;
+var near: array [vertex_t] of boolean;
 begin
-  for u: vertex_t do near[u] := u = v; endfor;
+  for x: vertex_t do near[x] := x = v; endfor;
   -- three passes cover a path of three edges
   for pass: 0 .. 2 do
     if full[0][SPATIAL] & (near[0] | near[2]) then near[0] := true; near[2] := true; endif;
     if full[0][UP] & (near[0] | near[1]) then near[0] := true; near[1] := true; endif;
     if full[1][SPATIAL] & (near[1] | near[3]) then near[1] := true; near[3] := true; endif;
   endfor;
+  return near[u];
+end;
+
+function expected_root(v: vertex_t): id_t;
+var near: array [vertex_t] of boolean; low: id_t;
+begin
+  for u: vertex_t do near[u] := joined(v, u); endfor;
   low := vertex_id(v);
   for u: vertex_t do
     if near[u] then
@@ -212,12 +225,42 @@ begin
   return low;
 end;
 
+-- Boundary contact of a word, which the contact job writes into parity
+function contact(l: layer_t): boolean;
+var touch: boolean;
+begin
+  touch := false;
+  for p: port_t do
+    if full[l][p] & role_boundary(l, p) then touch := true; endif;
+  endfor;
+  return touch;
+end;
+
 -- Scan list and outputs
+
+function growing(): boolean;
+begin
+  return phase = MERGE | phase = GROW;
+end;
 
 function listed(l: layer_t): boolean;
 begin
-  if phase = GROW then return parity[l] & !busy[l]; endif;
-  return busy[l];
+  switch phase
+    case MERGE: return busy[l];
+    case GROW: return parity[l] & !busy[l];
+  else
+    return false;
+  endswitch;
+end;
+
+function neighbour_listed(l: layer_t): boolean;
+begin
+  switch phase
+    case MERGE: return nb_busy[l];
+    case GROW: return nb_odd[l] & !nb_busy[l];
+  else
+    return false;
+  endswitch;
 end;
 
 function odd_probe(): boolean;
@@ -243,7 +286,12 @@ end;
 
 function neighbour_active(): boolean;
 begin
-  return nb_busy[0] | nb_busy[1] | nb_req;
+  return neighbour_listed(0) | neighbour_listed(1) | nb_req;
+end;
+
+function message_pending(): boolean;
+begin
+  return lo_req | push_up | push_down | tok_valid;
 end;
 
 procedure clear_stage1();
@@ -312,6 +360,8 @@ begin
   scan_pending := false;
   r1_done := false;
   cpl_odd := false;
+  resp_valid := false;
+  contact_beats := 0;
   nb_req := false;
   undefine nb_kind;
   undefine nb_message_root;
@@ -373,47 +423,48 @@ begin
       endif;
     endif;
   case ODD_MSG:
-    if phase != ODD then error "ODD message outside ODD at the neighbour"; endif;
-    if nb_full[l] & !nb_odd[l] then
-      nb_odd[l] := true;
-      nb_busy[l] := true;
-    endif;
+    if phase != GROW then error "ODD message outside GROW at the neighbour"; endif;
+    if nb_full[l] & !nb_odd[l] & !nb_busy[l] then nb_odd[l] := true; endif;
   endswitch;
 end;
 
--- The neighbour's scan of one busy vertex: MERGE sends root and growth, ODD
--- sends the odd flag over a full edge and otherwise nothing
+-- The neighbour's scan of one listed vertex: MERGE sends root and growth,
+-- GROW sends the odd flag over a full edge, grows and turns busy
 procedure neighbour_scan(l: layer_t);
 begin
-  nb_busy[l] := false;
   switch phase
   case MERGE:
+    nb_busy[l] := false;
     if nb_boundary[l] then nb_root[l] := 0; endif;
     nb_req := true;
     nb_kind := ROOT;
     nb_message_root := nb_root[l];
     nb_message_growth := nb_growth[l];
     nb_layer := l;
-  case ODD:
-    if nb_odd[l] & nb_full[l] then
+  case GROW:
+    if nb_full[l] then
       nb_req := true;
       nb_kind := ODD_MSG;
       nb_message_root := nb_root[l];
       nb_message_growth := nb_growth[l];
       nb_layer := l;
     endif;
+    nb_growth[l] := saturated_step(nb_growth[l]);
+    nb_boundary[l] := nb_boundary[l] | neighbour_boundary_rule(l);
+    nb_busy[l] := true;
   else
-    error "neighbour busy outside MERGE and ODD";
+    error "neighbour scan outside MERGE and GROW";
   endswitch;
 end;
 
 -- One clock cycle of the tile and its neighbour. The arguments are the
--- neighbour's and the window manager's choices, and whether a command is issued.
+-- choices of the neighbour, the window manager and the peeling engine, and
+-- whether a command is issued.
 procedure cycle(send_pick: pick_t; ack_move: boolean; take_token: boolean; deliver: boolean;
-                command: boolean);
+                engine: engine_t; access_layer: layer_t; command: boolean);
 var
   scan_turn, search_found, scan_waiting, take_scan, take_link, take_up, take_down,
-    take_toggle, active, toggle_waiting: boolean;
+    take_toggle, take_beat, take_access, active, toggle_waiting, target_read, load_message: boolean;
   scan_layer: layer_t;
   w_root: id_t;
   w_growth, read_growth: growth_t;
@@ -430,32 +481,55 @@ var
   next_r1_need: growth_t;
   next_r1_port: port_t;
 begin
-  -- Search: scan on scan turns, odd probe on the others
-  scan_turn := !probe_turn;
+  -- Access response of last cycle's target read, from the message register
+  if resp_valid then
+    assert msg_root = root[msg_layer] & msg_growth = growth[msg_layer]
+      "read response differs from the word read";
+  endif;
+
+  -- Search: scan on scan turns, odd probe on the others, probe only outside
+  -- MERGE and GROW
+  scan_turn := growing() & !probe_turn;
   search_found := any_listed();
   if !scan_turn then search_found := odd_probe(); endif;
   scan_layer := first_listed();
   if scan_turn then scan_waiting := search_found; else scan_waiting := scan_pending; endif;
 
-  -- Stage 0 choices, highest priority first
+  -- Stage 0 choices, highest priority first: the load slot, which carries
+  -- the contact beats, then accesses (toggles and the peeling engine's),
+  -- pushes, the link and the scan
   toggle_waiting := toggle_valid;
-  take_toggle := deliver & toggle_valid;
-  take_up := !take_toggle & push_up;
-  take_down := !take_toggle & !push_up & push_down;
-  take_link := !take_toggle & !push_up & !push_down & nb_req & !li_ack;
-  take_scan := !take_toggle & !push_up & !push_down & !(nb_req & !li_ack) & scan_turn &
-               search_found & outputs_free() & !(r1_valid & r1_source = SCAN);
+  take_beat := engine = BEAT;
+  take_toggle := !take_beat & deliver & toggle_valid;
+  take_access := !take_beat & engine != NO_ACCESS;
+  take_up := !take_beat & !take_toggle & !take_access & push_up;
+  take_down := !take_beat & !take_toggle & !take_access & !push_up & push_down;
+  take_link := !take_beat & !take_toggle & !take_access & !push_up & !push_down & nb_req & !li_ack;
+  take_scan := !take_beat & !take_toggle & !take_access & !push_up & !push_down &
+               !(nb_req & !li_ack) & scan_turn & search_found & outputs_free() &
+               !(r1_valid & (r1_source = SCAN | r1_source = CONTACT));
 
-  next_r1_valid := take_toggle | take_up | take_down | take_link | take_scan;
+  next_r1_valid := take_beat | take_toggle | take_access | take_up | take_down | take_link | take_scan;
   undefine next_r1_source;
   undefine next_r1_layer;
   undefine next_r1_kind;
   undefine next_r1_root;
   undefine next_r1_need;
   undefine next_r1_port;
-  if take_toggle then
+  if take_beat then
+    next_r1_source := CONTACT;
+    next_r1_layer := contact_beats;
+  elsif take_toggle then
     next_r1_source := TOGGLE;
     next_r1_layer := toggle_layer;
+  elsif take_access then
+    switch engine
+      case READ_ACCESS: next_r1_source := READ;
+      case MARK_ACCESS: next_r1_source := MARK;
+    else
+      next_r1_source := READ_MARK;
+    endswitch;
+    next_r1_layer := access_layer;
   elsif take_up | take_down then
     next_r1_source := MESSAGE;
     next_r1_kind := msg_kind;
@@ -481,10 +555,13 @@ begin
     -- a GROW scan fills a boundary port once the old count reaches the weight less 1
     next_r1_need := need_of(weight_boundary, 1);
   endif;
+  if take_beat then contact_beats := contact_beats + 1; endif;
 
   -- Stage 1: read, update, write
   for p: port_t do send[p] := false; endfor;
   token := false;
+  target_read := false;
+  load_message := false;
   undefine s1_kind;
   if r1_valid then
     w_root := root[r1_layer];
@@ -494,10 +571,26 @@ begin
     w_parity := parity[r1_layer];
     w_busy := busy[r1_layer];
     is_root := w_root = own_id(r1_layer);
+    boundary_adopt := false;
+    for p: port_t do
+      if w_full[p] & role_boundary(r1_layer, p) then boundary_adopt := true; endif;
+    endfor;
     switch r1_source
+    case CONTACT:
+      if phase != PEEL then error "contact job outside PEEL"; endif;
+      w_parity := boundary_adopt;
+      load_message := true;
+      s1_kind := ROOT;
     case TOGGLE:
       w_parity := !w_parity;
       if !is_root then w_busy := true; endif;
+    case READ:
+      target_read := true;
+    case MARK:
+      w_busy := true;
+    case READ_MARK:
+      w_busy := true;
+      target_read := true;
     case MESSAGE:
       port_full := stored_full(r1_layer, r1_port);
       reach := w_growth >= r1_need;
@@ -518,20 +611,15 @@ begin
           endif;
         endif;
       case ODD_MSG:
-        if phase != ODD then error "ODD message outside ODD"; endif;
-        if port_full & !w_parity then
-          w_parity := true;
-          w_busy := true;
-        endif;
+        -- a vertex that has grown is busy and takes no second flag
+        if phase != GROW then error "ODD message outside GROW"; endif;
+        if port_full & !w_parity & !w_busy then w_parity := true; endif;
       endswitch;
     case SCAN:
       assert listed(r1_layer) "scan took a vertex that is not on the list";
+      load_message := true;
       switch phase
       case MERGE:
-        boundary_adopt := false;
-        for p: port_t do
-          if w_full[p] & role_boundary(r1_layer, p) then boundary_adopt := true; endif;
-        endfor;
         if boundary_adopt then w_root := 0; endif;
         if w_parity & (boundary_adopt | !is_root) then
           w_parity := false;
@@ -540,16 +628,15 @@ begin
         for p: port_t do send[p] := role_neighbour(r1_layer, p); endfor;
         s1_kind := ROOT;
         w_busy := false;
-      case ODD:
-        for p: port_t do
-          send[p] := w_parity & stored_full(r1_layer, p) & role_neighbour(r1_layer, p);
-        endfor;
-        s1_kind := ODD_MSG;
-        w_busy := false;
       case GROW:
         assert !grown[r1_layer] "vertex grew twice in one step";
         grown[r1_layer] := true;
+        s1_kind := ODD_MSG;
+        -- a toggle between the pick and this read could leave parity clear
         if w_parity then
+          for p: port_t do
+            send[p] := stored_full(r1_layer, p) & role_neighbour(r1_layer, p);
+          endfor;
           reach := w_growth >= r1_need;
           w_growth := saturated_step(w_growth);
           for p: port_t do
@@ -565,7 +652,7 @@ begin
         w_parity := w_parity & is_root;
         w_busy := true;
       else
-        error "scan in DONE";
+        error "scan outside MERGE and GROW";
       endswitch;
     endswitch;
     assert w_root <= root[r1_layer] "root rose";
@@ -573,6 +660,15 @@ begin
     for p: port_t do
       assert w_full[p] | !full[r1_layer][p] "full bit cleared";
     endfor;
+    if phase = GROW then
+      assert w_root = root[r1_layer] "GROW changed a root";
+    endif;
+    if phase = PEEL then
+      assert w_root = root[r1_layer] & w_growth = growth[r1_layer] "PEEL changed a root or a count";
+      for p: port_t do
+        assert w_full[p] = full[r1_layer][p] "PEEL changed a full bit";
+      endfor;
+    endif;
     root[r1_layer] := w_root;
     growth[r1_layer] := w_growth;
     for p: port_t do full[r1_layer][p] := w_full[p]; endfor;
@@ -584,16 +680,18 @@ begin
   active := r1_valid | r1_done | scan_waiting | lo_req | nb_ack | li_ack | nb_req | push_up |
             push_down | tok_valid;
 
+  -- Message register. Scans, contact jobs and target reads load it, and a
+  -- load while a message, push or token waits on it would change that data.
+  if load_message | target_read then
+    assert !message_pending() "message register loaded while a message, push or token is pending";
+    msg_layer := r1_layer;
+    msg_root := w_root;
+    msg_growth := read_growth;
+    if target_read then msg_kind := ROOT; else msg_kind := s1_kind; endif;
+  endif;
+
   -- Output registers
   if r1_valid & r1_source = SCAN then
-    assert !lo_req & !push_up & !push_down & !tok_valid "scan output register busy";
-    -- a GROW scan sends nothing, so the register fields stay undefined
-    if phase != GROW then
-      msg_layer := r1_layer;
-      msg_kind := s1_kind;
-      msg_root := w_root;
-      msg_growth := read_growth;
-    endif;
     lo_req := send[SPATIAL];
     push_up := send[UP];
     push_down := send[DOWN];
@@ -611,7 +709,8 @@ begin
       tok_valid := false;
     endif;
   endif;
-  if !lo_req & !push_up & !push_down & !tok_valid then
+  resp_valid := target_read;
+  if !message_pending() & !resp_valid then
     undefine msg_layer;
     undefine msg_kind;
     undefine msg_root;
@@ -643,13 +742,17 @@ begin
   endif;
 
   -- Registers of the search and completion
-  scan_pending := scan_waiting;
+  scan_pending := growing() & scan_waiting;
   probe_turn := !command & scan_turn;
   r1_done := r1_valid;
-  if !scan_turn then cpl_odd := search_found; endif;
+  if !growing() then
+    cpl_odd := false;
+  elsif !scan_turn then
+    cpl_odd := search_found;
+  endif;
 
   -- Completion soundness: no activity means no work left anywhere in the tile
-  if !active then
+  if !active & growing() then
     assert !any_listed() "quiet tile with a listed vertex";
     assert !r1_valid & !next_r1_valid | take_toggle "quiet tile with a job in the pipeline";
   endif;
@@ -674,33 +777,52 @@ begin
   endif;
 end;
 
--- A cycle of the running phase. Choices that would not change anything are
+-- A cycle of MERGE or GROW. Choices that would not change anything are
 -- disabled so that they do not repeat the same successor.
 ruleset send_pick: pick_t; ack_move: boolean; take_token: boolean; deliver: boolean do
   rule "cycle"
-    phase != DONE & quiet < 2 &
-    (send_pick = 0 | !nb_req & !li_ack & nb_busy[send_pick - 1] & (phase = MERGE | phase = ODD)) &
+    (phase = MERGE | phase = GROW) & quiet < 2 &
+    (send_pick = 0 | !nb_req & !li_ack & neighbour_listed(send_pick - 1)) &
     (!ack_move | lo_req != nb_ack) &
     (!take_token | tok_valid & !toggle_valid) &
     (!deliver | toggle_valid)
   ==>
   begin
-    cycle(send_pick, ack_move, take_token, deliver, false);
+    cycle(send_pick, ack_move, take_token, deliver, NO_ACCESS, 0, false);
+  endrule;
+endruleset;
+
+-- A cycle of PEEL. The peeling engine issues at most one access or contact
+-- beat per cycle, the beats of its one contact pass in consecutive cycles,
+-- and reads only while the tile has no message, push or token pending.
+ruleset engine: engine_t; access_layer: layer_t do
+  rule "peel cycle"
+    phase = PEEL &
+    (engine = BEAT | engine = NO_ACCESS -> access_layer = 0) &
+    (contact_beats > 0 & contact_beats < LAYERS -> engine = BEAT) &
+    (engine = BEAT -> contact_beats < LAYERS) &
+    (engine = READ_ACCESS | engine = READ_MARK_ACCESS -> !message_pending())
+  ==>
+  begin
+    cycle(0, false, false, false, engine, access_layer, false);
   endrule;
 endruleset;
 
 -- The window manager's command after two quiet cycles, with the checks of
--- the phase that ends. At the ODD command the neighbour's vertices choose
--- whether their clusters are odd. Only a neighbour vertex that is its own
--- root may choose, because a cluster's parity sits on its root.
+-- the phase that ends. A quiet MERGE is followed by GROW while any tile
+-- reports an odd root, otherwise by PEEL. At the GROW command the
+-- neighbour's vertices choose whether their clusters are odd. Only a
+-- neighbour vertex that is its own root may choose, because a cluster's
+-- parity sits on its root.
 ruleset odd0: boolean; odd1: boolean do
   rule "command"
-    phase != DONE & quiet = 2 &
+    (phase = MERGE | phase = GROW) & quiet = 2 &
     (!odd0 | phase = MERGE & steps < MAX_STEPS & nb_root[0] = neighbour_id(0)) &
     (!odd1 | phase = MERGE & steps < MAX_STEPS & nb_root[1] = neighbour_id(1))
   ==>
+  var odd: boolean;
   begin
-    cycle(0, false, false, false, true);
+    cycle(0, false, false, false, NO_ACCESS, 0, true);
     switch phase
     case MERGE:
       for l: layer_t do
@@ -715,31 +837,35 @@ ruleset odd0: boolean; odd1: boolean do
       assert full[0][UP] = time_rule() "time full bit differs from the edge rule";
       assert full[LAYERS - 1][UP] = top_rule() "open time boundary bit differs from the edge rule";
       assert cpl_odd = (parity[0] | parity[1]) "odd flag wrong after MERGE";
-      if steps < MAX_STEPS & (cpl_odd | odd0 | odd1) then
-        phase := ODD;
-        for l: layer_t do busy[l] := parity[l]; endfor;
+      if !cpl_odd & !odd0 & !odd1 then
+        phase := PEEL;
+      elsif steps < MAX_STEPS then
+        -- the snapshot holds the odd flags that the former ODD phase left
         nb_odd[0] := odd0;
         nb_odd[1] := odd1;
-        nb_busy[0] := odd0;
-        nb_busy[1] := odd1;
+        for v: vertex_t do
+          odd := false;
+          for u: vertex_t do
+            if joined(v, u) & (u < LAYERS & parity[u] | u >= LAYERS & nb_odd[u - LAYERS]) then
+              odd := true;
+            endif;
+          endfor;
+          odd_before[v] := odd;
+        endfor;
+        for l: layer_t do
+          growth_before[l] := growth[l];
+          growth_before[l + 2] := nb_growth[l];
+          spatial_before[l] := full[l][SPATIAL];
+          grown[l] := false;
+        endfor;
+        time_before := full[0][UP];
+        phase := GROW;
       else
         phase := DONE;
       endif;
-    case ODD:
-      for l: layer_t do
-        assert !busy[l] & !nb_busy[l] "busy vertex after a quiet ODD";
-        assert !full[l][SPATIAL] | parity[l] = nb_odd[l] "odd flag stopped at the spatial edge";
-      endfor;
-      assert !full[0][UP] | parity[0] = parity[1] "odd flag stopped at a full time edge";
-      phase := GROW;
-      for l: layer_t do
-        odd_before[l] := parity[l];
-        growth_before[l] := growth[l];
-        spatial_before[l] := full[l][SPATIAL];
-        grown[l] := false;
-      endfor;
-      time_before := full[0][UP];
     case GROW:
+      -- every word must be the one that the former ODD phase followed by the
+      -- former GROW gives
       for l: layer_t do
         assert grown[l] = odd_before[l] "odd vertex did not grow exactly once";
         if odd_before[l] then
@@ -748,26 +874,35 @@ ruleset odd0: boolean; odd1: boolean do
           assert growth[l] = growth_before[l] "growth changed on an even vertex";
         endif;
         assert parity[l] = (odd_before[l] & root[l] = own_id(l)) "odd flag left on a non-root";
+        assert busy[l] = odd_before[l] "busy after GROW differs from ODD then GROW";
         assert full[l][SPATIAL] = spatial_before[l] "GROW changed a spatial full bit";
         assert full[l][BOUNDARY] = boundary_rule(l) "boundary bit differs from the edge rule after GROW";
-      endfor;
-      assert full[0][UP] = time_before "GROW changed the time full bit";
-      assert full[LAYERS - 1][UP] = top_rule() "open time boundary bit differs from the rule after GROW";
-      -- the neighbour's odd vertices grow, turn busy and may reach their boundary
-      for l: layer_t do
-        if nb_odd[l] then
-          nb_growth[l] := saturated_step(nb_growth[l]);
-          nb_busy[l] := true;
-          nb_boundary[l] := nb_boundary[l] | neighbour_boundary_rule(l);
+        assert nb_odd[l] = odd_before[l + 2] "odd flag stopped at the spatial edge";
+        assert nb_busy[l] = odd_before[l + 2] "neighbour vertex did not grow exactly once";
+        if odd_before[l + 2] then
+          assert nb_growth[l] = saturated_step(growth_before[l + 2]) "neighbour did not grow by one";
+        else
+          assert nb_growth[l] = growth_before[l + 2] "growth changed on an even neighbour vertex";
         endif;
         nb_odd[l] := false;
       endfor;
+      assert full[0][UP] = time_before "GROW changed the time full bit";
+      assert full[LAYERS - 1][UP] = top_rule() "open time boundary bit differs from the rule after GROW";
       forget_grow_snapshot();
       steps := steps + 1;
       phase := MERGE;
     endswitch;
   endrule;
 endruleset;
+
+-- The peeling engine finishes once its last access has left the tile and
+-- it is not in the middle of a contact pass
+rule "peel ends"
+  phase = PEEL & !r1_valid & !resp_valid & (contact_beats = 0 | contact_beats = LAYERS)
+==>
+begin
+  phase := DONE;
+endrule;
 
 ruleset d0: boolean; d1: boolean do
   rule "next window"
@@ -789,9 +924,23 @@ invariant "no full bit ahead of the edge rule"
   end &
   (full[0][UP] -> time_rule()) & (full[LAYERS - 1][UP] -> top_rule());
 
-invariant "GROW sends nothing"
-  phase = GROW | phase = DONE -> !lo_req & !nb_req & !push_up & !push_down;
+invariant "PEEL sends nothing"
+  phase = PEEL | phase = DONE -> !lo_req & !nb_req & !push_up & !push_down & !tok_valid;
 
--- Every phase can end from every state, so no order of messages keeps MERGE going
-liveness "window finishes"
-  phase = DONE;
+-- Parity is clear when PEEL starts, and a layer whose contact job has
+-- written holds its boundary contact, which only a boundary root can have
+invariant "contact pass writes the boundary contact"
+  phase = PEEL ->
+    forall l: layer_t do
+      (contact_beats > l & !(r1_valid & r1_source = CONTACT & r1_layer = l) ->
+         parity[l] = contact(l)) &
+      (contact_beats <= l -> !parity[l]) &
+      (contact(l) -> root[l] = 0)
+    end;
+
+-- A command is reachable from every state of MERGE and GROW, so no order of
+-- messages keeps them going. PEEL always ends, since the engine may stop
+-- issuing at once. With a bounded number of phases this is the same as
+-- reaching the end of the window, and it takes fewer passes.
+liveness "phase can end"
+  quiet = 2 | phase = PEEL | phase = DONE;

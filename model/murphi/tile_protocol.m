@@ -1,8 +1,10 @@
--- Tile message protocol: three vertices in a row, one with a boundary edge,
--- joined by four-phase links whose wires may lag by any number of steps. A
--- window manager runs MERGE, ODD and GROW and moves on only when no tile
--- reports activity. A message whose kind is not the receiver's phase is an
--- error, so a message still in flight at a phase change is found.
+-- Tile message protocol of release 1.0 (half bits): three vertices in a row,
+-- one with a boundary edge, joined by four-phase links whose wires may lag by
+-- any number of steps. A window manager runs MERGE, ODD and GROW and moves on
+-- only when no tile reports activity. A message whose kind is not the
+-- receiver's phase is an error, so a message still in flight at a phase
+-- change is found. Release 1.0 keeps its separate ODD phase, because its GROW
+-- fills neighbour edges and a flood in the same phase could cross them.
 
 const
   VERTICES: 3;
@@ -164,8 +166,37 @@ begin
   steps := 0;
 end;
 
--- Scan list, tokens and window checks, shared with the weighted model
+-- Tokens and quiet MERGE checks, shared with the weighted model
 #include "tile_window.m"
+
+-- Scan list of the phase
+function listed(v: vertex_t): boolean;
+begin
+  switch phase
+    case GROW: return parity[v] & !busy[v];
+    case MERGE, ODD: return busy[v];
+  else
+    return false;
+  endswitch;
+end;
+
+procedure leave_merge();
+begin
+  if odd_root_exists() & steps < MAX_STEPS then
+    phase := ODD;
+    for v: vertex_t do busy[v] := parity[v]; endfor;
+  else
+    phase := DONE;
+  endif;
+end;
+
+procedure check_quiet_odd();
+begin
+  for v: vertex_t do
+    assert parity[v] = (root[v] != 0 & cluster_parity(v)) "odd flag does not cover the cluster";
+    assert !busy[v] "busy vertex after a quiet ODD";
+  endfor;
+end;
 
 -- Activity as the completion tree sees it
 function tile_active(v: vertex_t): boolean;

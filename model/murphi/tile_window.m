@@ -1,15 +1,4 @@
--- Scan list, tokens and window checks of both protocol models, included after their load
-
--- Scan list of the phase
-function listed(v: vertex_t): boolean;
-begin
-  switch phase
-    case GROW: return parity[v] & !busy[v];
-    case MERGE, ODD: return busy[v];
-  else
-    return false;
-  endswitch;
-end;
+-- Tokens and quiet MERGE checks of both protocol models, included after their load
 
 function odd_root_exists(): boolean;
 begin
@@ -19,7 +8,7 @@ begin
   return false;
 end;
 
--- Quiet MERGE and ODD
+-- Quiet MERGE
 procedure check_quiet_merge();
 begin
   for v: vertex_t do
@@ -27,24 +16,6 @@ begin
     assert parity[v] = (root[v] != 0 & root[v] = own_id(v) & cluster_parity(v))
       "quiet MERGE parity is not the cluster parity on the root";
     assert !busy[v] "busy vertex after a quiet MERGE";
-  endfor;
-end;
-
-procedure leave_merge();
-begin
-  if odd_root_exists() & steps < MAX_STEPS then
-    phase := ODD;
-    for v: vertex_t do busy[v] := parity[v]; endfor;
-  else
-    phase := DONE;
-  endif;
-end;
-
-procedure check_quiet_odd();
-begin
-  for v: vertex_t do
-    assert parity[v] = (root[v] != 0 & cluster_parity(v)) "odd flag does not cover the cluster";
-    assert !busy[v] "busy vertex after a quiet ODD";
   endfor;
 end;
 
