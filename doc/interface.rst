@@ -200,7 +200,13 @@ STATUS
    2, BAD_CONFIG, RW1C, "a CONFIG write was refused as an invalid set, its own fields or the staged weights"
    3, EPOCH_FULL, RW1C, a CONFIG write was refused because every epoch entry was in use
    8, PENDING, RO, "an accepted set waits for its epoch to open (at the next packet, or at the format switch)"
-   9, BUSY, RO, "a round is buffered, or a window is being decoded, committed or sent"
+   9, BUSY, RO, "a packet is in progress, a round is buffered, or a window is being decoded, committed or sent"
+
+A packet is in progress from the cycle after its first beat is accepted up
+to and including the cycle of its TLAST beat, also when it is later dropped.
+A read whose address is accepted in the cycle after the TLAST of a dropped
+packet sees BUSY low again, unless a round is buffered or a window is under
+way. A dropped packet of one beat therefore never shows in BUSY.
 
 CONFIG and ACTIVE
 ~~~~~~~~~~~~~~~~~
@@ -417,6 +423,7 @@ Meeting requests
    "packet between a CONFIG write and a WEIGHTS write", "the packet opens the set of the CONFIG write, with the weights staged before that write, never half a set"
    "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
    "CONFIG write and the last record of a round of an older epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
+   "CONFIG write and the TLAST beat of a packet dropped for framing or overflow", "the packet counts as dropped when its TLAST beat was accepted one or more cycles before the write takes effect, so a write that takes effect in the TLAST cycle still finds the packet's epoch in use"
    "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"
    "FRAME_DATA or OBSERVABLES read while a record is committed", "the order is free; the read returns the state before or after that record, never part of one"
    "FRAME_SEL write and FRAME_DATA read in the same cycle", "the order is free"

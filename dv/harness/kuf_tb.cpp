@@ -36,10 +36,6 @@ bool config_of_word(uint32_t word, kuf::Config& config) {
   return true;
 }
 
-// A drop frees its epoch at a cycle the interface does not give, so a write
-// this close to a drop that decides its outcome cannot be judged
-constexpr uint64_t kDropMargin = 8;
-
 std::string weights_string(const kuf::ClassWeights& weights) {
   std::string text;
   for (int c = 0; c < kuf::kClasses; ++c) text += (c ? "," : "") + std::to_string(weights[c]);
@@ -278,7 +274,6 @@ void Harness::new_model(const kuf::Config& config) {
     pair[1].clear();
   }
   sent_.clear();
-  recent_drops_.clear();
   unresolved_.clear();
   open_packet_.reset();
   run_masks_.clear();
@@ -541,7 +536,10 @@ void Harness::tick() {
         last_b_cycle_ = now;
       }
     } else {
-      if (ar_fire) lite_.addr_done = true;
+      if (ar_fire) {
+        lite_.addr_done = true;
+        last_read_cycle_ = now;
+      }
       if (r_fire) {
         if (r_resp != 0) throw Failure("read response not OKAY at " + hex(lite_.address));
         lite_.result = r_data;
@@ -642,7 +640,11 @@ void Harness::on_last_beat(const PacketRef& packet) {
       if (packet->stream < packet->epoch->config.streams) check_end_mark(packet);
       model_->drop_round(packet->stream, kuf::DropCause::Framing, packet->final, packet->epoch);
       packet->resolved = true;
-      recent_drops_.push_back(packet);
+      break;
+    case Fate::Overflow:
+      check_end_mark(packet);
+      model_->drop_round(packet->stream, kuf::DropCause::Overflow, packet->final, packet->epoch);
+      packet->resolved = true;
       break;
     case Fate::Unknown:
       unresolved_.push_back(packet);
@@ -701,7 +703,6 @@ void Harness::resolve_packet(const PacketRef& packet, bool accepted) {
   check_end_mark(packet);
   model_->drop_round(packet->stream, kuf::DropCause::Overflow, packet->final, packet->epoch);
   packet->resolved = true;
-  recent_drops_.push_back(packet);
 }
 
 // A write whose T is this cycle
@@ -742,30 +743,18 @@ void Harness::apply_config_write(uint32_t word) {
     return;
   }
 
-  // Drops close to the write and packets not yet classified may free their
-  // epochs on either side of it
-  recent_drops_.erase(std::remove_if(recent_drops_.begin(), recent_drops_.end(),
-                                     [&](const PacketRef& packet) {
-                                       return packet->last_cycle + kDropMargin <= now;
-                                     }),
-                      recent_drops_.end());
+  // A drop frees its epoch for a write whose T comes after its TLAST, which
+  // the model sees in that order. A packet not yet classified may be a drop.
   if (model_->needs_epoch(config)) {
     std::map<kuf::Epoch*, int> unsure;
     for (const PacketRef& packet : unresolved_) unsure[packet->epoch.get()]++;
-    std::set<kuf::Epoch*> late;
-    for (const PacketRef& packet : recent_drops_) {
-      if (packet->epoch->carriers == 0) late.insert(packet->epoch.get());
-    }
     int free_early = 0;
     for (const auto& item : unsure) free_early += item.first->carriers == item.second ? 1 : 0;
     const int in_use = model_->epochs_in_use();
-    const bool full_high = in_use + static_cast<int>(late.size()) >= kuf::kEpochs;
-    const bool full_low = in_use - free_early >= kuf::kEpochs;
-    if (full_high != full_low) {
+    if ((in_use >= kuf::kEpochs) != (in_use - free_early >= kuf::kEpochs)) {
       throw Failure("CONFIG write at cycle " + std::to_string(now) +
-                    " needs an epoch entry, and whether one is free depends on when a dropped "
-                    "packet frees its epoch, which the interface does not give; the case must "
-                    "keep such writes away from drops");
+                    " needs an epoch entry, and whether one is free depends on a packet whose "
+                    "fate the case has not yet read from DROP_OVF");
     }
   }
   last_config_result_ = model_->write_config(config);
@@ -1062,7 +1051,6 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
   sticky_full_ = false;
   stall_ = 0;
   sent_.clear();
-  recent_drops_.clear();
   unresolved_.clear();
   unpushed_.fill(0);
   open_packet_.reset();
@@ -1112,6 +1100,19 @@ void Harness::wait_input_idle() {
     tick();
     check_watchdog("sending input");
   }
+}
+
+std::deque<Beat> Harness::take_queued(int keep) {
+  std::deque<Beat> rest;
+  while (in_queue_.size() > static_cast<size_t>(keep)) {
+    rest.push_front(in_queue_.back());
+    in_queue_.pop_back();
+  }
+  return rest;
+}
+
+void Harness::requeue(const std::deque<Beat>& beats) {
+  in_queue_.insert(in_queue_.end(), beats.begin(), beats.end());
 }
 
 void Harness::send_partial(int beats) {
@@ -1357,7 +1358,7 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   ++windows_checked;
   const size_t stat = model_->window_stats().size() - 1;
   if (window_phases_.size() <= stat) window_phases_.resize(stat + 1, 0);
-  window_phases_[stat] = result.merge_phases + result.odd_phases + result.growth_steps;
+  window_phases_[stat] = result.merge_phases + result.growth_steps;
 
   // Cover points
   cover["dist_" + std::to_string(spec.distance)]++;

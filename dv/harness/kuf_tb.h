@@ -95,9 +95,10 @@ class StreamSource {
 
 std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure);
 
-// What the case expects of a packet: accepted, dropped for framing, or
-// classified later from DROP_OVF (and cut by a reset if never classified)
-enum class Fate : uint8_t { Accept, Framing, Unknown };
+// What the case expects of a packet: accepted, dropped for framing or for
+// overflow, or classified later from DROP_OVF (and cut by a reset if never
+// classified)
+enum class Fate : uint8_t { Accept, Framing, Overflow, Unknown };
 
 struct Packet {
   int stream = 0;  // TID
@@ -168,7 +169,7 @@ struct WindowTiming {
   uint64_t first_record = 0;    // last beat of its first record
   uint64_t first_beat = 0;      // first beat of its first record
   uint64_t last_record = 0;     // last beat of its last record
-  int phases = 0;               // MERGE, ODD and GROW phases in the model
+  int phases = 0;               // MERGE and GROW phases in the model
 };
 
 // Completion depths from the shared definitions header
@@ -225,6 +226,8 @@ class Harness {
   // the model as it stood when the read address was accepted.
   uint32_t read(uint32_t address, bool immediate = false);
   uint32_t read_unchecked(uint32_t address, bool immediate = false);
+  // Cycle in which the last read address was accepted
+  uint64_t last_read_cycle() const { return last_read_cycle_; }
   void write(uint32_t address, uint32_t data);
   // A write that runs beside the input while the case goes on
   void write_background(uint32_t address, uint32_t data, WriteAlign align);
@@ -250,6 +253,10 @@ class Harness {
   void wait_input_idle();
   // Sends the first beats of the queued packet and drops the rest of it
   void send_partial(int beats);
+  // Takes the queued beats after the first keep out of the queue, and puts
+  // beats back at its end
+  std::deque<Beat> take_queued(int keep);
+  void requeue(const std::deque<Beat>& beats);
   bool input_idle() const { return in_queue_.empty() && !in_valid_; }
   // Longest run of cycles with s_axis_tvalid high and s_axis_tready low
   uint64_t longest_input_stall() const { return longest_stall_; }
@@ -348,7 +355,6 @@ class Harness {
   bool in_packet_open_ = false;
   double gaps_ = 0.0;
   PacketRef open_packet_;  // first beat accepted, TLAST not yet
-  std::vector<PacketRef> recent_drops_;  // dropped packets near a write
   std::vector<PacketRef> unresolved_;
   std::array<uint32_t, kuf::kStreams> unpushed_{};  // queued packets expected to be accepted
   uint64_t stall_ = 0;
@@ -388,6 +394,7 @@ class Harness {
     uint32_t want_weights = 0;
   } lite_;
   uint64_t last_b_cycle_ = 0;
+  uint64_t last_read_cycle_ = 0;
   std::deque<std::pair<uint32_t, uint32_t>> behind_;  // address and data of writes queued behind
 
   // Offset write in progress, from its step until its anchor's first beat

@@ -7,6 +7,7 @@
 #include <fstream>
 #include <map>
 #include <random>
+#include <set>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -71,6 +72,10 @@ class CaseRunner {
   void send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
   int shot_failures(const kuf::NoisyStream& source);
   void step_bad_packet(const Step& step);
+  void step_overflow_round(const Step& step);
+  void step_fill(const Step& step);
+  void check_span(const Step& step, const tb::Packet& packet) const;
+  void step_expect_status(const Step& step);
   void step_bad_config(const Step& step);
   void step_irq();
   void step_reset(const Step& step);
@@ -613,10 +618,37 @@ void CaseRunner::step_overflow(const Step& step) {
   tb_->write(KUF_REG_IRQ_MASK, 0);
 }
 
+// tlast=N: the packet's TLAST beat was accepted N cycles after its first
+// beat, which a write placed from the first beat relies on
+void CaseRunner::check_span(const Step& step, const tb::Packet& packet) const {
+  if (!step.args.count("tlast")) return;
+  const uint64_t want = static_cast<uint64_t>(number(step, "tlast", 0));
+  expect(packet.done && packet.last_cycle - packet.first_cycle == want,
+         "TLAST came " + std::to_string(packet.last_cycle - packet.first_cycle) +
+             " cycles after the first beat, the case expects " + std::to_string(want));
+}
+
+// A packet dropped for framing. DROP_FRAME is compared with the model's
+// count, so the packet may be the anchor of a placed write. busy= lists
+// STATUS reads around the packet, each with its read address accepted in a
+// named cycle: first (the first beat's, BUSY low), inside (a later cycle
+// while the next beat is held back, BUSY high), last (the TLAST beat's, BUSY
+// high) and after (the cycle after TLAST, BUSY low). The block must be idle
+// otherwise, which a read before the packet checks.
 void CaseRunner::step_bad_packet(const Step& step) {
   const int stream = static_cast<int>(number(step, "stream", 0));
   const std::string kind = arg(step, "kind", "short");
   const bool final = number(step, "final", 0) != 0;
+  std::set<std::string> reads;
+  std::istringstream items(arg(step, "busy", ""));
+  std::string item;
+  while (std::getline(items, item, ',')) {
+    expect(item == "first" || item == "inside" || item == "last" || item == "after",
+           "busy= takes first, inside, last and after");
+    reads.insert(item);
+  }
+  expect(!(reads.count("last") && reads.count("after")),
+         "busy= cannot read both in the TLAST cycle and in the cycle after it");
   tb_->wait_input_idle();
   const kuf::Config format = tb_->model().next_packet_config();
   tb::Code code(format.distance);
@@ -628,12 +660,59 @@ void CaseRunner::step_bad_packet(const Step& step) {
   else if (kind == "stream") tid = format.streams + static_cast<int>(number(step, "above", 0));
   else throw Failure("unknown bad packet kind " + kind);
   if (words.empty()) words.push_back(0);
-  const uint32_t before = tb_->read(KUF_REG_DROP_FRAME);
-  tb_->enqueue_packet(tid, words, final, tb::Fate::Framing, nullptr, format.distance,
-                      format.erasure);
+  expect(words.size() > 1 || (!reads.count("inside") && !reads.count("last")),
+         "busy=inside and busy=last need a packet of two beats or more");
+  if (!reads.empty()) {
+    expect((tb_->read(KUF_REG_STATUS) & KUF_ST_BUSY) == 0,
+           "STATUS.BUSY is high before the packet, so reads around it would show nothing");
+  }
+  const tb::PacketRef packet = tb_->enqueue_packet(tid, words, final, tb::Fate::Framing, nullptr,
+                                                   format.distance, format.erasure);
+
+  // One STATUS read at once, checked for its cycle and for BUSY
+  auto busy_read = [&](const std::string& name, bool want) {
+    const uint32_t status = tb_->read(KUF_REG_STATUS, true);
+    const uint64_t seen = tb_->last_read_cycle();
+    std::printf("  STATUS 0x%08x, %s read of a %s packet (first beat %llu, TLAST %llu, read "
+                "address %llu)\n",
+                status, name.c_str(), kind.c_str(),
+                static_cast<unsigned long long>(packet->first_cycle),
+                static_cast<unsigned long long>(packet->last_cycle),
+                static_cast<unsigned long long>(seen));
+    const bool met = name == "first"    ? seen == packet->first_cycle
+                     : name == "inside" ? seen > packet->first_cycle && !packet->done
+                     : name == "last"   ? packet->done && seen == packet->last_cycle
+                                        : packet->done && seen == packet->last_cycle + 1;
+    expect(met, "the " + name + " read did not meet its cycle of the packet");
+    expect(((status & KUF_ST_BUSY) != 0) == want, "STATUS.BUSY is " +
+                                                      std::string(want ? "low" : "high") +
+                                                      " in the " + name + " read of a " + kind +
+                                                      " packet");
+    tb_->cover["busy_" + name]++;
+  };
+
+  // The later beats wait while the first reads are made, and the last beat
+  // waits for a read in its own cycle
+  std::deque<tb::Beat> rest = tb_->take_queued(1);
+  if (reads.count("first")) busy_read("first", false);
   tb_->wait_input_idle();
+  if (reads.count("inside")) busy_read("inside", true);
+  if (reads.count("last")) {
+    tb::Beat last = rest.back();
+    rest.pop_back();
+    tb_->requeue(rest);
+    tb_->wait_input_idle();
+    tb_->requeue({last});
+    busy_read("last", true);
+  } else {
+    tb_->requeue(rest);
+  }
+  tb_->wait_input_idle();
+  if (reads.count("after")) busy_read("after", false);
+  check_span(step, *packet);
   tb_->idle(100);
-  expect(tb_->read(KUF_REG_DROP_FRAME) == before + 1,
+  const uint64_t counted = tb_->model().dropped(kuf::DropCause::Framing) - counter_base_.framing;
+  expect(tb_->read(KUF_REG_DROP_FRAME) == static_cast<uint32_t>(counted),
          "DROP_FRAME did not count a " + kind + " packet");
   expect((tb_->read(KUF_REG_STATUS) & KUF_ST_FRAMING) != 0, "STATUS.FRAMING is not set");
   tb_->cover["drop_framing"]++;
@@ -643,6 +722,76 @@ void CaseRunner::step_bad_packet(const Step& step) {
       tb_->cover["dropped_final"]++;
       streams_[tid].run_open = false;
     }
+  }
+}
+
+// A well-formed round of a run under way that the case expects to be dropped
+// for overflow, handed to the model as a drop at its TLAST, so it may be the
+// anchor of a placed write. DROP_OVF must then show the drop.
+void CaseRunner::step_overflow_round(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  const bool final = number(step, "final", 0) != 0;
+  StreamState& state = streams_[stream];
+  expect(state.run_open, "overflow_round needs a run under way on its stream");
+  tb_->wait_input_idle();
+  const kuf::RoundInput round = make_round(stream, final, false);
+  const bool erasure = !round.erasure.empty();
+  const tb::PacketRef packet =
+      tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
+                          tb::Fate::Overflow, &round, state.source.distance(), erasure);
+  tb_->wait_input_idle();
+  check_span(step, *packet);
+  tb_->idle(100);
+  const uint64_t counted = tb_->model().dropped(kuf::DropCause::Overflow) - counter_base_.overflow;
+  last_overflow_ = tb_->read(KUF_REG_DROP_OVF);
+  expect(last_overflow_ == static_cast<uint32_t>(counted),
+         "DROP_OVF reads " + std::to_string(last_overflow_) + ", the case expects " +
+             std::to_string(counted) + " (a round it sent as an overflow was taken)");
+  expect((tb_->read(KUF_REG_STATUS) & KUF_ST_OVERFLOW) != 0, "STATUS.OVERFLOW is not set");
+  tb_->cover["drop_overflow"]++;
+  state.run_clean = false;
+  if (final) {
+    tb_->cover["dropped_final"]++;
+    state.run_open = false;
+  }
+}
+
+// With the output held, rounds of a run under way, each classified through
+// DROP_OVF, until one is dropped for overflow
+void CaseRunner::step_fill(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  const int limit = static_cast<int>(number(step, "limit", 100));
+  expect(streams_[stream].run_open, "fill needs a run under way on its stream");
+  tb_->wait_input_idle();
+  last_overflow_ = tb_->read(KUF_REG_DROP_OVF);
+  int sent = 0;
+  while (!send_round_confirmed(stream, false)) {
+    expect(++sent < limit, "no overflow on stream " + std::to_string(stream) + " after " +
+                               std::to_string(limit) + " rounds");
+  }
+  std::printf("  stream %d: %d rounds taken before the first drop\n", stream, sent);
+}
+
+// STATUS bits named by the case, once the input is idle
+void CaseRunner::step_expect_status(const Step& step) {
+  static const std::pair<const char*, uint32_t> bits[] = {
+      {"overflow", KUF_ST_OVERFLOW},     {"framing", KUF_ST_FRAMING},
+      {"bad_config", KUF_ST_BAD_CONFIG}, {"epoch_full", KUF_ST_EPOCH_FULL},
+      {"pending", KUF_ST_PENDING},       {"busy", KUF_ST_BUSY}};
+  for (const auto& item : step.args) {
+    bool known = false;
+    for (const auto& bit : bits) known = known || item.first == bit.first;
+    expect(known, "expect_status does not know " + item.first);
+  }
+  tb_->wait_input_idle();
+  const uint32_t status = tb_->read(KUF_REG_STATUS);
+  for (const auto& bit : bits) {
+    if (!step.args.count(bit.first)) continue;
+    const bool want = number(step, bit.first, 0) != 0;
+    char text[96];
+    std::snprintf(text, sizeof text, "STATUS reads 0x%08x, the case expects %s %d", status,
+                  bit.first, want ? 1 : 0);
+    expect(((status & bit.second) != 0) == want, text);
   }
 }
 
@@ -1247,6 +1396,12 @@ void CaseRunner::execute(const Step& step) {
     step_overflow(step);
   } else if (name == "bad_packet") {
     step_bad_packet(step);
+  } else if (name == "fill") {
+    step_fill(step);
+  } else if (name == "overflow_round") {
+    step_overflow_round(step);
+  } else if (name == "expect_status") {
+    step_expect_status(step);
   } else if (name == "bad_config") {
     step_bad_config(step);
   } else if (name == "irq") {

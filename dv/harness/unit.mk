@@ -374,6 +374,24 @@ test-top-d5-review-switch: $(HARNESS_D5_BIN)
 HARNESS_TESTS += $(REVIEW_SMALL_TESTS)
 TEST_TARGETS += $(REVIEW_SMALL_TESTS)
 
+# Drops at the ports: CONFIG writes that need an epoch entry in the TLAST
+# cycle of a packet dropped for framing or a round dropped for overflow and
+# in the cycle after it, and STATUS.BUSY read around packets dropped for
+# framing. The cases take the distance and window of the build, so both
+# small builds run them.
+DROP_CASES := epoch_drop_framing epoch_drop_overflow busy_dropped
+DROP_TESTS := test-top-d5-drops test-top-d3-drops
+.PHONY: $(DROP_TESTS)
+
+test-top-d5-drops: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(DROP_CASES),$(HARNESS_D5_SPACING))
+
+test-top-d3-drops: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,$(DROP_CASES),$(HARNESS_D5_SPACING))
+
+HARNESS_TESTS += $(DROP_TESTS)
+TEST_TARGETS += $(DROP_TESTS)
+
 # A fixed number of the weighted run's shots at d = 5 on the distance-5
 # build, then the model run on the same shots with the seed, error rates and
 # shot count that the harness printed. The target fails when a record
