@@ -41,6 +41,7 @@ UNIT_BINS_test-peel = $(foreach variant,$(PEEL_VARIANTS),$(PEEL_BUILD)/$(variant
 UNIT_BINS_test-commit = $(COMMIT_BUILD)/Vkuf_commit_tb
 UNIT_BINS_test-csr = $(CSR_BUILD)/Vkuf_csr
 UNIT_BINS_test-ingest = $(INGEST_BUILD)/Vkuf_ingest_path $(INGEST_BUILD)/model/Vkuf_ram_tb $(INGEST_BUILD)/macro/Vkuf_ram_tb
+UNIT_BINS_test-array = $(ARRAY_BUILD)/small_s0/Vkuf_tile_array
 UNIT_BINS_test-array-smoke = $(foreach variant,$(ARRAY_SMOKE_VARIANTS),$(ARRAY_SMOKE_BUILD)/$(variant)/Vkuf_tile_array)
 
 # Unit runs, each in a folder of its own: folder, binary, arguments; and

@@ -1,10 +1,25 @@
 #!/usr/bin/env bash
-# Draw the lines of the deliberate test bugs once, half control and half datapath: draw.sh [--append] [COUNT [SEED]]
+# Draw the lines of the deliberate test bugs once, half control and half datapath:
+# draw.sh [--append] [--files FILE[,FILE...] | --changed COMMIT FILE[,FILE...]] [COUNT [SEED]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
 append=0
-[ "${1:-}" != --append ] || { append=1; shift; }
+since=
+files=
+while [ "${1:-}" = --append ] || [ "${1:-}" = --files ] || [ "${1:-}" = --changed ]; do
+  case $1 in
+    --append) append=1; shift ;;
+    --files)
+      [ $# -ge 2 ] || { echo "draw: --files needs a list of files" >&2; exit 1; }
+      files=$2
+      shift 2 ;;
+    --changed)
+      [ $# -ge 3 ] || { echo "draw: --changed needs a commit and a list of files" >&2; exit 1; }
+      since=$2 files=$3
+      shift 3 ;;
+  esac
+done
 count=${1:-30}
 seed=${2:-keelung}
 
@@ -13,12 +28,35 @@ units="rtl/array/kuf_tile.v:test-tile rtl/array/kuf_tile_select.v:test-tile rtl/
   rtl/ingest/kuf_ingest.v:test-ingest rtl/ingest/kuf_syndrome_buffer.v:test-ingest rtl/csr/kuf_csr.v:test-csr
   rtl/wm/kuf_wm_streams.v:test-wm rtl/wm/kuf_wm_sequencer.v:test-wm rtl/wm/kuf_wm_loader.v:test-wm
   rtl/wm/kuf_wm_tokens.v:test-wm rtl/peel/kuf_peel.v:test-peel rtl/peel/kuf_peel_reverse.v:test-peel
-  rtl/commit/kuf_commit.v:test-commit rtl/commit/kuf_output.v:test-commit"
+  rtl/peel/kuf_peel_neighbour.v:test-peel rtl/commit/kuf_commit.v:test-commit rtl/commit/kuf_output.v:test-commit
+  rtl/array/kuf_tile_decode.v:test-array"
+
+# With --files, only the listed unit sources are candidates. With --changed,
+# only their working-tree lines that differ from COMMIT are (the new side of
+# every hunk of git diff -U0).
+for file in ${files//,/ }; do
+  [ -f "$file" ] || { echo "draw: no file $file" >&2; exit 1; }
+  [[ " ${units//$'\n'/ } " == *" $file:"* ]] || { echo "draw: $file is not a unit source" >&2; exit 1; }
+done
+changed=
+if [ -n "$since" ]; then
+  git rev-parse -q --verify "$since^{commit}" > /dev/null || { echo "draw: no commit $since" >&2; exit 1; }
+  changed=$(for file in ${files//,/ }; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '
+      /^@@ / {
+        split($3, range, ",")
+        first = substr(range[1], 2)
+        lines = (2 in range) ? range[2] : 1
+        for (line = first; line < first + lines; line++) printf "%s\t%d\n", file, line
+      }'
+  done)
+fi
 
 # Statements with an operator, classed by the names they use
 candidates() {
   for unit in $units; do
     [ -f "${unit%:*}" ] || continue
+    [ -z "$files" ] || [[ ",$files," == *",${unit%:*},"* ]] || continue
     awk -v test="${unit#*:}" '
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(input|output|wire|reg|integer|genvar|localparam|parameter|module|endmodule|for|`)/ { next }
@@ -26,7 +64,11 @@ candidates() {
         kind = /(valid|ready|state|busy|done|start|_en|req|ack|phase|count|pending|full|empty|turn|take|issue|last)/ ? "control" : "data"
         printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, test, kind
       }' "${unit%:*}"
-  done
+  done | if [ -n "$since" ]; then
+    awk -F'\t' 'NR == FNR { keep[$1 "\t" $2]; next } ($1 "\t" $2) in keep' <(printf "%s\n" "$changed") -
+  else
+    cat
+  fi
 }
 random() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zero 2> /dev/null; }
 
@@ -76,5 +118,7 @@ for kind in control data; do
         }
       }')
   [ -z "$rows" ] || { echo "$rows" >> "$table"; id=$((id + $(wc -l <<< "$rows"))); }
+  got=$(grep -c . <<< "$rows" || true)
+  [ "$got" = "$want" ] || echo "draw: only $got of $want $kind rows found"
 done
 echo "drew $id mutants into $table"

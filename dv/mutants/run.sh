@@ -88,17 +88,18 @@ run_job() {
 main() {
   local start=$SECONDS jobs=$work/jobs.tsv results=$work/results.tsv test
 
-  # One snapshot of the tracked files and this folder, so edits made during the run reach no row
+  # One snapshot of the tracked files and of the untracked sources under rtl/
+  # and dv/, so edits made during the run reach no row
   rm -rf "$work/base"
   mkdir -p "$work/base"
-  { git ls-files -z; git ls-files -z --others --exclude-standard dv/mutants; } |
+  { git ls-files -z; git ls-files -z --others --exclude-standard rtl dv; } |
     tar --null -T - --ignore-failed-read -cf - 2> /dev/null | tar -xf - -C "$work/base"
   rm -rf "$work/base/build"
 
   # Jobs: one baseline per test on the unmodified copy, then its rows, dearest test first
   awk -F'\t' -v only=" $* " 'NR > 1 && (only == "  " || index(only, " " $1 " ")) { print $1 "\t" $2 "\t" $3 "\t" $5 "\t" $6 "\t" $7 }' \
     "$table" > "$work/rows.tsv"
-  for test in $({ printf "%s\n" test-tile test-wm test-peel test-commit test-ingest test-csr; cut -f4 "$work/rows.tsv" | sort -u; } |
+  for test in $({ printf "%s\n" test-array test-tile test-wm test-peel test-commit test-ingest test-csr; cut -f4 "$work/rows.tsv" | sort -u; } |
     awk '!seen[$0]++'); do
     awk -F'\t' -v test="$test" '$4 == test { if (!rows++) printf "baseline-%s\t-\t0\t%s\t-\t-\n", test, test; print }' "$work/rows.tsv"
   done > "$jobs"

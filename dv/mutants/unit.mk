@@ -2,7 +2,7 @@
 
 .PHONY: mutants
 mutants:
-	JOBS=$(JOBS) MUTANT_WORK=$${MUTANT_WORK:-$(BUILD)/mutants} dv/mutants/run.sh
+	JOBS=$(JOBS) MUTANT_WORK=$${MUTANT_WORK:-$(BUILD)/mutants} dv/mutants/run.sh $(MUTANT_ROWS)
 
 # A row's unit test binaries (UNIT_BINS_ in dv/coverage/coverage.mk), built before its test runs
 mutant-build-%:
