@@ -505,7 +505,8 @@ void Harness::tick() {
     if (beat.first && beat.packet) on_first_beat(beat.packet);
     if (beat.first && offset_.active && beat.packet && beat.packet == offset_.anchor) {
       offset_.anchor_first = now;
-      last_anchor_stall_ = static_cast<int>(now - offset_.anchor_offered);
+      anchor_stalls_[1] = anchor_stalls_[0];
+      anchor_stalls_[0] = static_cast<int>(now - offset_.anchor_offered);
       if (offset_.aim.offset >= 2) offset_.gate = now + static_cast<uint64_t>(offset_.aim.offset) - 1;
       check_offset();
     }
@@ -951,7 +952,7 @@ void Harness::plan_offset(const Beat& next) {
     throw Failure("offset write: the packets ahead of anchor " + std::to_string(aim.anchor) +
                   " must be queued when the first of them is offered");
   }
-  const int stall = aim.learned_stall ? std::max(last_anchor_stall_, 0) : aim.stall;
+  const int stall = aim.learned_stall ? std::max(anchor_stalls_[aim.learned_back - 1], 0) : aim.stall;
   offset_.lead_offset = ahead + stall + aim.offset;
   if (offset_.lead_offset <= 0) {
     offset_.write_leads = true;

@@ -142,7 +142,8 @@ struct OffsetAim {
   int offset = 0;
   int anchor = 1;
   int stall = 0;      // expected cycles between offering and accepting the anchor's first beat
-  bool learned_stall = false;  // the stall of the previous anchor instead
+  bool learned_stall = false;  // the stall of an earlier anchor instead
+  int learned_back = 1;        // with learned_stall: 1 the previous anchor, 2 the one before
   bool exact = true;           // a different offset fails, or is only counted
 };
 
@@ -413,7 +414,7 @@ class Harness {
     uint64_t gate = 0;         // cycle of the AW and W handshake when the beat leads
     uint64_t effect = 0;
   } offset_;
-  int last_anchor_stall_ = -1;
+  int anchor_stalls_[2] = {-1, -1};  // the last anchor's stall, then the one before
 
   // Register state the model and the writes give
   bool sticky_bad_ = false;

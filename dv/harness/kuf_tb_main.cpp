@@ -212,7 +212,8 @@ kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) 
 // at=offset offset=K takes effect K cycles after the first beat of packet
 // anchor= (1, the next one) is accepted, and K may be negative. stall= gives
 // the cycles that beat is expected to wait with s_axis_tvalid high, or auto
-// for the wait of the previous anchor, and exact=0 counts an offset other
+// for the wait of the previous anchor (auto2 for the one before it, where
+// the waits alternate), and exact=0 counts an offset other
 // than K instead of failing. at=behind starts the write as soon as
 // the background write before it has its response.
 bool CaseRunner::write_placed(const Step& step, uint32_t address, uint32_t word) {
@@ -227,7 +228,8 @@ bool CaseRunner::write_placed(const Step& step, uint32_t address, uint32_t word)
   aim.offset = static_cast<int>(number(step, "offset", 0));
   aim.anchor = static_cast<int>(number(step, "anchor", 1));
   const std::string stall = arg(step, "stall", "0");
-  aim.learned_stall = stall == "auto";
+  aim.learned_stall = stall == "auto" || stall == "auto2";
+  aim.learned_back = stall == "auto2" ? 2 : 1;
   if (!aim.learned_stall) aim.stall = static_cast<int>(std::stol(stall));
   aim.exact = number(step, "exact", 1) != 0;
   tb_->write_at_offset(address, word, aim);

@@ -171,15 +171,20 @@ class Case:
     # it, and its first beat waits while the block finishes the round before,
     # so a CONFIG write can land while that beat is offered and not taken.
     # A write after the beat follows its acceptance. One at or before it is
-    # aimed with the wait of the anchor before, which varies by a cycle, so
-    # each such offset is asked for twice and the offsets reached are counted.
+    # aimed with the wait of an earlier anchor. The wait varies by a cycle,
+    # alternating between 3 and 4 cycles from switch to switch on the
+    # distance-5 build and less regularly on the distance-3 build, so each
+    # such offset is asked for three times, aimed with the wait of the anchor
+    # two switches before (the same stream count), then of the one before,
+    # then two before again, and the offsets reached are counted.
     def stall(self):
         names = [f"config_offset_{offset_name(k)}" for k in self.offsets]
         self.prelude(names + ["format_switch", "offset_anchor_stalled", "offset_during_stall"])
         streams = 2
-        plan = [k for k in reversed(self.offsets) if k > 0]
-        plan += [k for k in reversed(self.offsets) if k <= 0 for _ in range(2)]
-        for offset in plan:
+        plan = [(k, "auto2") for k in reversed(self.offsets) if k > 0]
+        plan += [(k, learned) for k in reversed(self.offsets) if k <= 0
+                 for learned in ("auto2", "auto", "auto2")]
+        for offset, learned in plan:
             streams = 3 - streams
             basis = self.other_basis(self.basis)
             exact = "" if offset > 0 else " exact=0"
@@ -187,7 +192,7 @@ class Case:
             self.emit(f"# Offset {offset} from the format switch to {streams} {noun}")
             self.emit(f"weights value={self.new_weights()}")
             self.emit(f"config streams={streams} expect=accepted")
-            self.emit(f"config basis={basis} at=offset offset={offset} anchor=2 stall=auto{exact}")
+            self.emit(f"config basis={basis} at=offset offset={offset} anchor=2 stall={learned}{exact}")
             self.emit("run streams=0 rounds=1 final=1 spacing=0")
             self.emit("run streams=0 rounds=5 final=0 spacing=0")
             self.emit("check")
