@@ -5,15 +5,20 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. Every
 fault below was shown with such a case and fixed in the plan, and the
 specification now carries the fix. A second reading of the plan later added
-cases 12 to 15, and the review of the configuration epochs and integer edge
-weights cases 16 to 20.
+cases 12 to 15, the review of the configuration epochs and integer edge
+weights cases 16 to 20, and the review of the tile redesign (GROW spreading
+the odd flag as it grows, busy as a bit of the layer word, the contact pass
+and the response held in the message register) cases 21 to 24. That review
+worked 23 cases through the new rules and found no wrong result, only the
+two wording faults and two unstated rules below.
 
 The last column names the top-level test or run that covers the fault and
 its result on the design as of this revision. "Planned" means the test is
 described in the test plan but does not run yet. Unit tests named here are
 kept by their units, and their results are not recorded in this table.
-Every result given here was obtained on the design of release 1.0, before
-integer edge weights, and has not been repeated on the weighted design.
+The results of cases 1 to 20 were obtained on the design of release 1.0,
+before integer edge weights, and have not been repeated on the weighted
+design. Cases 21 to 24 name runs on the redesigned tile.
 
 .. csv-table::
    :header: No., Failing case, Severity, Fix, Covered by
@@ -39,3 +44,7 @@ integer edge weights, and has not been repeated on the weighted design.
    18, "The write-back meets the next load. With the output held, a queued window of the same stream and basis can load right after a commit, before the toggled events of the first buffer layer are written back, and shrinking W in the middle of a run reaches the same state.", wrong result, "Already held off: LOAD of a stream and basis waits until the previous window of that stream and basis has written back (case 12), whatever W the windows have.", "test-top-epoch-held (output held while 24 rounds of W = 10 and 20 of W = 2 arrive, measurement errors on the commit line, write-back and residual cover points required, passes)."
    19, "Diagonal classes swap under the Z rotation. The rotation ``(i, j) -> (d - j, i)`` turns one diagonal into the other, so with Z weights 1 and 5 on the two diagonals, weights assigned by the array's orientation join two defects through the boundary instead of through their edge.", "wrong result, model mismatch", "Classes are physical orientations, the same in both bases. For a Z window the array hands the tiles the two diagonal weights swapped.", "test-top-weights-diagonal (unequal diagonal weights in each basis, bit-exact against the model, which assigns classes by physical orientation). Planned."
    20, "A set applied in halves. If a WEIGHTS write took effect on its own, software that writes CONFIG and then WEIGHTS would have a packet between the two open an epoch with the new basis and the old weights, which no write ever gave as a set, and a later packet open a second epoch.", wrong result, "WEIGHTS only stages. The next CONFIG write takes the staged weights into its set, which applies whole, and a set with a format change waits whole.", "test-top-weights-staging (CONFIG and WEIGHTS writes with packets between them, every window's basis and weights checked against the model at its LOAD). Planned."
+   21, "The tile section said parity is clear in every loaded layer from the quiet MERGE on. A window with one lone defect ends its first MERGE quiet with that vertex its own root and parity 1, which is why the odd flag is high and GROW follows, so a checker written from the sentence fires on every decode that grows.", documentation, "The rule names the last MERGE, the one the window manager follows with PEEL.", "No test: a wording fault. The tile checker's and the array testbench's list checks use the corrected rule (``make test-tile``, ``make test-array``)."
+   22, "The peeling engine section said the contact pass starts in the cycle after the root's response, but a boundary root is never read: the only response is the sampled vertex's, which shows root 0. The checker of the pass's first beat needs that exact cycle.", documentation, "The pass starts in the cycle after the response of the sampled vertex whose root is 0.", "The peel checker asserts the first beat, the order of the beats and the settling after them (``a_contact_first``, ``a_contact_no_gap``, ``a_boundary_settled``), ``make test-peel``."
+   23, "A parity toggle that lands on a vertex that has meanwhile adopted a smaller root and finished its MERGE scan: if it only flipped parity, the vertex would hold parity 1 with busy clear, no token would be reported, the odd flag and the GROW list (both parity with busy clear, no root check) would see it, and GROW would grow a cluster that is not odd.", "wrong result if the rule were missing", "The rule was in the tile but not stated: a toggle on a vertex that is no longer its own root also sets busy, so its next MERGE scan reports the token. The tile section now states it.", "The stray toggle case of ``make test-tile`` (a toggle on ID 5 whose root is 3 turns into a token for root 3, at both cycle parities), and the tile checker's word checks."
+   24, "The gather of a two-layer non-final window whose only boundary contact is the up edge of its top layer needs the up entry of the response's boundary roles to find the parent port, and the documents said the roles come from the spatial role pins.", documentation, "The tile forms the time entries of the response roles, the open time boundary included, from the target's layer and the window's configuration as the read passes stage 1. The tile section now says so.", "``make test-top-d3-review-tile`` (two-layer windows whose newest layer meets the open time boundary under unequal weights, bit-exact) and the contact cases of ``make test-tile`` on the open time boundary."

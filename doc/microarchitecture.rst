@@ -145,7 +145,7 @@ Tile array
    cfg_basis, in, 1, "basis of the window (0 X, 1 Z)"
    cfg_weights, in, CLASS_WEIGHTS_W, "the four class weights of the window's basis in class order NWSE, NESW, TIME, BOUNDARY, class ``c`` at bits ``3c + 2 : 3c``"
    cmd_valid, in, 1, phase command pulse
-   cmd_code, in, CMD_W, LOAD / MERGE / ODD / GROW / PEEL
+   cmd_code, in, CMD_W, LOAD / MERGE / GROW / PEEL (code 3 is unused)
    load_valid, in, 1, one layer on the load bus
    load_layer, in, LAYER_W, layer being loaded
    load_defect, in, TILES, detection events in tile order
@@ -286,7 +286,16 @@ high belongs to an active sender, the data held stable from request to
 acknowledge at every port, the per-tile acknowledge and scan bounds, the
 completion bound of the specification, the shorter bound after LOAD and PEEL
 (the two trees and the tile pipeline, given in the test plan) and the rule
-that PEEL comes between a decode and the next LOAD. The data-stable checks
+that PEEL comes between a decode and the next LOAD. It also rejects the two
+settings the window manager never issues, a class weight of 0 and a window
+that is not final but commits all its layers (``cfg_commit_layers`` not
+below ``cfg_layers``). Both are checked at LOAD and in every cycle up to the PEEL
+command, while the settings are held. The end of the peel cannot be seen on
+the array's ports, so the cycles after the PEEL command are covered only by
+the window manager checker, which holds the basis and weights to
+``peel_done``. The erasure image used by the edge rule is taken from the load
+beats between LOAD and PEEL only, because a contact beat carries the loader's
+stale erasure field. The data-stable checks
 read the port slices directly. An earlier form compared the past value of a
 copy net declared inside the endpoint loop, which stayed zero in the
 Verilator build and made the check fire one cycle after every request.
@@ -298,8 +307,10 @@ array, its pins driven by the array's own decoder) run under SymbiYosys
 and ``formal/kuf_completion.sby``). Their inputs are free within the rules
 the window manager keeps (``rtl/formal/kuf_formal_rules.sv``): one legal
 configuration held from reset, LOAD first and then every layer in order,
-commands only after the completion rule has seen the array quiet, PEEL
-before the next LOAD, and never a load and an access in one cycle. The
+only LOAD, MERGE, GROW and PEEL as commands, commands only after the
+completion rule has seen the array quiet, PEEL before the next LOAD, load
+beats of any loaded layer after PEEL (the contact jobs), READ and READ_MARK
+only after PEEL, and never a load and an access in one cycle. The
 layer stores are clock gated, so the proofs run with multiple clocks and a
 helper forces the clock to toggle at every solver step (two steps per
 cycle). The completion tasks instead read a model in which
@@ -310,20 +321,27 @@ concurrent twin runs in simulation (``make formal-sim``).
 .. csv-table::
    :header: Task, Property, Method, Concurrent twin
 
-   formal-handshake, "four-phase order and stable data at both ends of every tile port", k-induction (8 steps), "link checker and array checker"
+   formal-handshake, "four-phase order and stable data at both ends of every tile port (completion lemmas assumed)", k-induction (8 steps), "link checker and array checker"
    formal-root, "a stored root never rises except by a LOAD write", k-induction (6 steps), "tile checker, and the array checker through the access bus"
    formal-completion_tree, "the completion root reports every active tile and busy tree node within the tree depth", k-induction (12 steps), array checker
    formal-tile_ack, "while its inputs rest, a tile acknowledges a request within 8 cycles", PDR (unbounded), "array checker (``a_ack_in_time``)"
    formal-tile_progress, "while nothing arrives, an active tile takes its next scan within 14 cycles", PDR (unbounded), "array checker (``a_scan_in_time``)"
-   "formal-cpl_lemmas, formal-cpl_lemmas_s1", "the completion lemmas, and the root low from cycle 7 of rest after LOAD and PEEL, links with no slice or one", k-induction (12 steps), "completion checker, and the array checker for every size (``a_load_peel_completion``)"
-   "formal-cpl_grow, formal-cpl_odd and their _s1 tasks", "at rest in GROW and ODD no tile measure rises or exceeds its maximum, and one falls at least every second cycle until the array is still", k-induction (6 and 8 steps), completion checker
+   "formal-cpl_lemmas, formal-cpl_lemmas_s1", "the completion lemmas, and the root low from cycle 7 of rest after LOAD and PEEL (contact beats count as inputs), links with no slice or one", k-induction (12 steps), "completion checker, and the array checker for every size (``a_load_peel_completion``)"
+   "formal-cpl_grow, formal-cpl_grow_s1", "at rest in GROW no tile measure rises or exceeds its maximum, and one falls at least every second cycle until the array is still", k-induction (6 and 8 steps), completion checker
 
-On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. The ODD
-bound of the specification follows from the proved tile measures by a sum
-over the nine tiles that was done by hand. These proofs were made on the
-weighted tile, with the class weights free. Its GROW stays inside each
-tile, so the GROW bound (35 cycles) follows from one tile's proved measure
-with no sum. The MERGE bound is argued
+On the 3 x 3 x 4 array the bound after LOAD and PEEL is proved. GROW now
+floods the odd flag to the neighbours as it grows, so its tiles no longer
+finish on their own. Its bound follows from the proved tile measures by a
+sum over the nine tiles that was done by hand, as the ODD bound did before.
+In the measure a vertex with neither parity nor busy weighs two vertex
+weights, because it may still turn odd and then be scanned, and an odd
+vertex that is not yet busy or scanned weighs one. Each vertex is scanned
+once, since the scan sets busy and a message sets parity only while parity
+and busy are both clear. These proofs were made on the weighted tile, with
+the class weights free. A read or a contact job now loads the message
+register, so ``formal-handshake`` assumes the completion lemmas, which show
+that neither meets a pending message, and make runs it after
+``formal-cpl_lemmas``. The MERGE bound is argued
 from the hop and scan counts of the specification together with
 ``tile_ack`` and ``tile_progress``, and is checked in simulation only
 (``a_bounded_completion``). Run times and results are in the test plan.
@@ -331,9 +349,9 @@ from the hop and scan counts of the specification together with
 The ``reach_*`` tasks must fail: they show that under the same assumptions a
 message is acknowledged, a root decreases, activity lasts eight cycles past
 the last input, a tile waits for a scan, the root is still active in cycle 6
-of rest after LOAD or PEEL, GROW is not yet still in cycle 8 of rest and an
-ODD cycle passes with no tile measure falling, so the proofs above are not
-vacuous.
+of rest after LOAD or PEEL, GROW is not yet still in cycle 8 of rest and,
+on a one-layer window, a GROW cycle passes with no tile measure falling, so
+the proofs above are not vacuous.
 
 Tile
 ----
@@ -398,10 +416,19 @@ slot select on the side of ``p`` are set.
    cpl_active, out, 1, tile active
    cpl_odd, out, 1, tile holds an odd root
 
-The response signals are registered and zero when the tile contributes
-nothing, so the response tree is a plain OR. The spatial role bits of the
+The response signals are zero when the tile contributes nothing, so the
+response tree is a plain OR. The root and growth of ``resp_word`` come from
+the tile's message register, which a read of the tile's own word loads, and
+are gated with ``resp_valid`` after it. A READ or READ_MARK must therefore
+reach a tile only while it has no message, push or token pending, which
+holds because only the peeling engine reads, in PEEL, and the tile checker
+asserts it. The spatial role bits of the
 target are static between LOAD and PEEL, so the tile forms them after the
-response register from its role pins. ``resp_word`` holds the target's own
+response register from its role pins. The time entries of
+``resp_role_edge`` and the up entry of ``resp_role_boundary`` (the open
+time boundary on the top layer of a non-final window with time edges) are
+formed from the target's layer and the window's configuration as the read
+passes stage 1, and registered. ``resp_word`` holds the target's own
 full bits, and ``resp_down_full`` and the time-edge entries of
 ``resp_far_visited`` come from the target tile itself, so the engine gets
 every full bit of the vertex from one tile.
@@ -412,7 +439,7 @@ A link message is ``MSG_W`` (23) bits wide:
    :header: Bits, Field, Meaning
 
    "5:0", layer, layer of the sender and the receiver
-   6, kind, "ROOT 0 (MERGE), ODD 1 (ODD)"
+   6, kind, "ROOT 0 (MERGE), ODD 1 (GROW)"
    "19:7", root, sender's root
    "22:20", growth, "sender's ``g``"
 
@@ -430,24 +457,31 @@ The tile is a two-stage pipeline over its 34 layer words. Stage 0 picks one
 job per cycle and registers it, stage 1 reads the addressed word, updates it
 and writes it back through that layer's clock gate. Because the read and the
 write sit in the same stage, a job always sees the result of the job before
-it, also on the same layer, and no forwarding path is needed. The busy bits
-are a separate column of plain flops, because the ODD command loads them
-from the parity column and the PEEL command clears them in one cycle.
-``kuf_tile`` holds the layer store and every register, ``kuf_tile_select``
-is the job pick of stage 0 and ``kuf_tile_update`` the read and update of
-stage 1.
+it, also on the same layer, and no forwarding path is needed. Every bit of a
+word, busy included, changes only through that write, so the layer store has
+no logic of its own beyond its 34 clock gates, and no command writes a whole
+column. ``kuf_tile`` holds the layer store and every register,
+``kuf_tile_select`` is the job pick of stage 0 and ``kuf_tile_update`` the
+read and update of stage 1. The read picks one of nine groups of four layers
+and then one of four lanes. The busy marks of both time neighbours and the up
+bit of the layer below come from the neighbouring lanes of the same group,
+and only across a group edge from a one-bit pick of their own.
 
 ``make tile-area`` maps this one netlist with every position pin left as a
 free input and counts its cells less the 816 layer-store flops against the
-limit of 1,500. It reported 1,491 cells for the tile of release 1.0 and 1,586
-for the weighted tile, over the limit. The boundary list of the min leaf
-costs 89 of the extra cells, because it reads four role-masked full bits per
-layer in place of one stored boundary-half bit, and the edge rule costs 38.
+limit of 1,500, and fails above it. It reported 1,491 cells for the tile of
+release 1.0, 1,580 for the first weighted tile and 1,416 for the present
+one. The weighted tile got back under the limit by three changes: GROW now
+spreads the odd flag and grows in one pass, which removed the busy column's
+own next-state logic and made busy a plain bit of the gated word; the
+boundary list of the min leaf is the parity column, written by the contact
+pass, in place of four role-masked full bits per layer; and the access
+response takes root and growth from the message register.
 
 .. csv-table::
    :header: Priority, Job, Taken when
 
-   1, load, ``load_valid``
+   1, load, "``load_valid`` (a contact job between PEEL and the next LOAD)"
    2, access, the tile is the target, or a neighbour of the target of a READ or READ_MARK
    3, time push, a scan has left a push to layer L+1 or L-1 of its own tile
    4, link message, ``li_req`` is high and not yet acknowledged (lowest port first)
@@ -464,8 +498,7 @@ link ports, both pushes and the token are idle.
    :widths: 10, 25, 65
 
    MERGE, busy, "adopts root 0 over a full boundary edge, reports parity on a non-root as a token (dropped for root 0), sends ROOT with its root and ``g`` on every neighbour port and pushes them to its time neighbours, clears busy"
-   ODD, busy (loaded from parity by the command), "sends ODD on its full neighbour and time edges if its parity is set, clears busy"
-   GROW, parity and not busy, "raises ``g`` by one (held at 7), sets the full bit of every boundary port whose weight the new ``g`` reaches, clears parity unless it is a root, sets busy, sends nothing"
+   GROW, parity and not busy, "if its parity is still set: sends ODD on its full neighbour and time edges, raises ``g`` by one (held at 7), sets the full bit of every boundary port whose weight the new ``g`` reaches; then clears parity unless it is a root, and sets busy"
 
 A ROOT message or push is taken as follows. The receiver adds the message's
 ``g`` to its own and compares the sum with the weight slot of the port. When
@@ -474,12 +507,36 @@ and becomes busy. Across a full edge, old or new, it then compares roots
 and adopts a smaller one or becomes busy to answer a larger one. The down
 edge has no bit in the upper layer, so there a newly full edge only makes
 the vertex busy, and its own push down sets the up bit of the layer below.
-An ODD receiver sets its odd flag only across a full edge.
+An ODD receiver sets its odd flag only across a full edge, and only while
+its parity and busy bits are both clear, without setting busy. A TOGGLE_PAR
+that lands on a vertex that is no longer its own root also sets its busy
+bit, so its next MERGE scan passes the parity on as a token. Once MERGE is
+quiet no vertex but a root holds parity, which the odd flag and the GROW
+list rely on, since both read parity with busy clear and no root check.
 
-Setting busy in GROW takes a vertex off the GROW list, so every odd vertex
-grows exactly once, which gives the synchronous rule of the specification.
-GROW writes only the vertex it scans, and after GROW the busy list is
-exactly the odd vertices of the step.
+A GROW scan sets busy, which takes the vertex off the GROW list, so every
+vertex of an odd cluster is found and grows exactly once, which gives the
+synchronous rule of the specification. GROW changes no full bit of a
+neighbour or time edge, so the flag reaches the same vertices whatever the
+order, and after GROW the busy list is exactly the odd vertices of the step.
+A quiet MERGE leaves every loaded busy bit clear, so GROW starts with an
+empty busy list and PEEL with no visited mark in any loaded layer.
+
+The min leaf searches two lists outside the growth phases. In DEFECT mode it
+is the layers below ``cfg_commit_layers`` whose defect or parity bit is set
+and whose busy bit is clear, and in BOUNDARY mode the layers below
+``cfg_layers`` whose parity bit is set and whose busy bit is clear. Parity is
+clear in every loaded layer from the last MERGE on (the quiet MERGE that the
+window manager follows with PEEL), so until the contact pass the DEFECT list
+sees defects only. The PEEL command sets the tile's contact flag and LOAD clears
+it. A load beat while the flag is set is a contact job, which writes the
+word's parity bit with the OR of its full bits on boundary-role ports (the
+spatial boundary ports, and the up bit on the top layer of a non-final
+window with time edges) and changes nothing else, and the tile ignores the
+beat's defect and erasure bits. The peeling engine runs this contact pass at
+its first boundary root, before it samples in BOUNDARY mode, and has marked
+every contact vertex before it samples in DEFECT mode again. A contact beat
+has the timing of a MARK.
 
 Vertex IDs are ``1 + TILES * layer + r * SLOTS + slot``, the numbering of
 the conventions at full size. The tile adds ``TILES`` times the layer to
@@ -489,11 +546,11 @@ tile at column ``d`` a neighbour port towards a tile that sees the same data
 qubit as a boundary port.
 
 The scan and the min leaf share one first-set search. While a growth phase
-(MERGE, ODD or GROW) is current the search alternates between the scan and
+(MERGE or GROW) is current the search alternates between the scan and
 a probe for parity on vertices whose busy bit is clear, and ``cpl_odd``
 follows the probe. Every loaded parity bit is found once the tile is quiet
-after MERGE or ODD, which is when the window manager samples the flag.
-After GROW, odd roots are busy and ``cpl_odd`` is not defined. Outside the
+after MERGE, which is when the window manager samples the flag. During GROW
+``cpl_odd`` is not defined. Outside the
 growth phases ``cpl_odd`` is low, and the min leaf is searched in every
 cycle. ``min_valid`` is low during the growth phases. Layers at or above
 ``cfg_layers`` are never loaded, so a search result counts only when its
@@ -509,16 +566,21 @@ mode).
    growth command, scan in t + 1 and probe in t + 2; ``cpl_odd`` follows the new phase from t + 3
    any job, ``cpl_active`` stays high from t + 2 until its work and messages are done
 
-ODD and PEEL commands must arrive with stage 1 empty, which holds after a
-quiet phase. The tile checker asserts this, the load and access exclusion
-and the root monotonicity of every layer.
+Commands arrive with stage 1 empty, which holds after a quiet phase. The
+tile checker asserts this for PEEL, the load and access exclusion and the
+root monotonicity of every layer. It also asserts that a layer word changes
+only through its own write, that a contact job changes only the parity bit,
+that a GROW scan grows a vertex only while its parity is set and always sets
+busy, that an ODD message changes only parity, and only across a full edge
+with parity and busy clear, and that a read never meets a pending message,
+push or token or a growth scan in stage 1.
 
 Window manager
 --------------
 
 ``kuf_window_manager`` owns the array's command, load, configuration and
 access ports, sequences the phases, delivers tokens, and passes the peeling
-engine's accesses to the array during PEEL.
+engine's accesses and contact beats to the array during PEEL.
 
 .. csv-table::
    :header: Port group, Signals, Meaning
@@ -536,6 +598,7 @@ engine's accesses to the array during PEEL.
    stagger (to csr), "stagger_k[4*LAYER_W]", k of each stream's current run
    peel control, "peel_start, peel_done", start the engine once the array has grown; done when its last edge is handed to commit
    peel access, "peel_acc_valid, peel_acc_op, peel_acc_layer, peel_acc_tile", passed to the array in PEEL
+   peel contact, "peel_contact_valid, peel_contact_layer", contact beats of the engine; in PEEL the beat drives ``load_valid`` and ``load_layer`` in the same cycle
    descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical", "one per decoded window at peel start; ``desc_last_basis`` marks the last basis of the window (Z with basis both), whose records complete its committed rounds"
    statistics (to csr), "stat_window, stat_decode_cycles, stat_grow_step", window done pulse with its load-to-last-correction cycles; pulse per GROW phase
    newest window (from csr), "newest_window[LAYER_W]", window size of the newest epoch, the modulus of the stagger's phase counter
@@ -577,11 +640,19 @@ A window basis runs as follows.
    more with erasure.
 3. MERGE is issued ``PIPE_DEPTH + 1`` cycles after the last load beat, so the
    last layer write has left the tile pipeline before the busy scan starts.
-4. After MERGE, an odd root sends the sequence through ODD, GROW and MERGE
-   again, and a quiet MERGE without one goes to PEEL.
+4. A quiet MERGE is followed by GROW if ``cpl_odd`` is high and by PEEL
+   otherwise. A quiet GROW is always followed by MERGE, because ``cpl_odd``
+   is not defined after GROW. Each growth step therefore takes two phases.
 5. Once the PEEL phase is quiet the descriptor is offered. ``peel_start``
    pulses the cycle after the descriptor is taken, and from that cycle until
    the cycle after ``peel_done`` the peeling engine owns the access bus.
+6. During the peel the engine can send its contact pass, one beat a layer
+   on ``peel_contact_valid`` and ``peel_contact_layer``. The unit ORs the
+   beat into ``load_valid`` and drives its layer on ``load_layer`` without a
+   register, so a beat reaches the array in the cycle the engine sends it,
+   as its accesses do. ``load_defect`` and ``load_erasure`` keep the loader's last beat,
+   which the tiles ignore for a contact job. The loader is idle in PEEL, so
+   the two never meet.
 
 A phase ends in the cycle in which the completion root, the token root and
 the token unit have been quiet for ``CPL_DEPTH`` cycles, counting only from
@@ -594,8 +665,13 @@ With one-level trees (``CPL_DEPTH`` of 1, only the distance-3 build) a
 single quiet cycle would end MERGE on the previous phase's odd flag, so
 there the phase lasts one cycle longer.
 The window manager testbench (``make
-test-wm``) checks this length and the load rates above against behavioural
-models of the buffer, the array, the peeling engine and the commit unit.
+test-wm``) checks this length, the phase order and the load rates above
+against behavioural models of the buffer, the array, the peeling engine and
+the commit unit. Its engine model sends a contact pass in about half the
+windows, and the testbench checks that every contact beat reaches the load
+bus with its own layer and the loader's data unchanged. The window manager
+checker asserts that a contact beat comes only in the sequencer's peel state,
+never with a loader beat, and only for a loaded layer.
 
 .. csv-table::
    :header: Event, Timing
@@ -744,6 +820,7 @@ Peeling engine
 
    "start, start_layers, start_commit_layers, done", one window
    "acc_valid, acc_op, acc_layer, acc_tile", requests (through the window manager)
+   "contact_valid, contact_layer", contact pass beats (through the window manager onto the array's load bus)
    "resp_valid, resp_word, resp_down_full, resp_far_visited, resp_role_edge, resp_role_boundary", responses from the array
    "min_mode, min_valid, min_layer, min_tile", min tree
    "edge_valid, edge_ready, edge_end, edge_layer, edge_tile, edge_port", corrections: the parent edge of a vertex (layer, tile, port as seen from that vertex); a beat with edge_end closes the window
@@ -768,19 +845,35 @@ the reverse pass walks it back down to entry 1. When a DEFECT sample finds
 nothing, the engine sends the end beat, which carries no edge, and pulses
 ``done`` in the cycle after the end beat is taken.
 
+The BOUNDARY-mode tree lists parity bits, which are clear at peel start, so
+a boundary root first needs the contact pass. The engine raises
+``contact_valid`` for ``start_layers`` consecutive cycles, starting in the
+cycle after the response of the sampled vertex whose root is 0, with
+``contact_layer`` counting 0, 1, 2 and
+so on. Each beat has the array write every vertex of that layer with its
+boundary contact (whether a boundary-role port is full) into its parity bit.
+No access is issued during the pass, and the settling count restarts from
+the last beat as it does after a mark. For a window of 6 layers with the
+array's own depths (ACC_LATENCY 10, MIN_DEPTH 4) the beats take 6 cycles and
+the first BOUNDARY sample follows the last beat by 16 cycles. The gather
+marks every contact vertex, and the BFS lists the whole boundary cluster, so
+a window has at most one boundary root and the parity bits never show in a
+later DEFECT sample.
+
 The tree is switched to BOUNDARY mode while the sampled vertex is read, and
-back to DEFECT mode as soon as the root turns out to be a vertex. A boundary
-root then finds the tree half settled, and a vertex root loses nothing,
-because its first mark restarts the settling count in the same cycle.
+back to DEFECT mode as soon as the root turns out to be a vertex. A vertex
+root loses nothing, because its first mark restarts the settling count in
+the same cycle, and a boundary root settles again after its contact pass.
 
 During the BFS every appended vertex is marked at once, with READ_MARK when
 a credit is free and the backlog is empty, and otherwise with MARK and a write
 to the list RAM, from where a later READ picks it up. Responses return in
 issue order, so entry ``k`` of the list sits in slot ``k % CREDITS`` while its
 read is in flight. The expansion takes one candidate edge per cycle from the
-head slot in the fixed edge order. A candidate is appended when its far
-visited bit is clear and it misses the CAM of the last
-``ACC_LATENCY + 6 * CREDITS`` appended vertices. That depth covers every mark
+head slot in the fixed edge order, and ``kuf_peel_neighbour`` gives the port
+and the vertex across it. A candidate is appended when its far visited bit
+is clear and it misses the CAM of the last ``ACC_LATENCY + 6 * CREDITS``
+appended vertices. That depth covers every mark
 a response can miss, which is one access round trip before its read plus at
 most six appends for each read ahead of it. The head entry is then written to
 the list RAM with its defect, and its credit is freed.
@@ -795,10 +888,13 @@ the list RAM with its defect, and its credit is freed.
 
 The engine relies on two timing rules of the array. A mark issued in cycle
 ``c`` is seen in the far visited bits of every access issued from
-``c + ACC_LATENCY`` on. A mark or a change of ``min_mode`` issued in cycle
-``c`` is seen by the min tree outputs from ``c + ACC_LATENCY + MIN_DEPTH``
+``c + ACC_LATENCY`` on. A mark, a contact beat or a change of ``min_mode``
+issued in cycle ``c`` is seen by the min tree outputs from ``c + ACC_LATENCY + MIN_DEPTH``
 on. The engine samples the tree ``ACC_LATENCY + MIN_DEPTH + 2`` cycles after
-its last mark or mode change, and the bound checker asserts that margin.
+its last mark, contact beat or mode change. The bound checker asserts that
+margin, and also that the beats run from layer 0 to the top layer with no
+gap and no access beside them, and that a BOUNDARY-mode sample comes only
+after the window's contact pass.
 
 A list entry is 31 bits wide at full size.
 
@@ -820,11 +916,12 @@ the reverse pass, because the root's defect is not used.
 With the array's own depths (ACC_LATENCY 10, MIN_DEPTH 4, the ``array``
 build of ``make test-peel``) an empty window takes 20 cycles from ``start``
 to ``done``, a window with one two-vertex cluster 49 cycles and a window with
-one lone defect beside the boundary 71 cycles. ``make peel-budget`` peels
+one lone defect beside the boundary 82 cycles. ``make peel-budget`` peels
 1,000 windows of distance 17 (34 layers, 17 committed, phenomenological noise
-at p = 0.1%, grown by the reference model) and reports 267 cycles at the
-median and 542 at the 99th percentile for that build, with 7.1 clusters per
-window. Load and growth share the rest of the 850-cycle decode budget.
+at p = 0.1%, grown by the reference model) and reports 281 cycles at the
+median and 586 at the 99th percentile for that build, with 7.1 clusters per
+window and a contact pass in 44% of them. Load and growth share the rest of
+the 850-cycle decode budget.
 
 Commit unit
 -----------

@@ -2,9 +2,10 @@ Reference model results
 =======================
 
 The reference model (``dv/model``) is a C++17 transaction-level model of the
-decoder written from the specification. It decodes every window with the
-phase sequence of the array (LOAD, then MERGE, ODD and GROW until no cluster
-is odd, then PEEL) and keeps the state after each phase in the 24-bit word
+decoder written from the specification. It decodes every window phase by
+phase (LOAD, then MERGE, ODD and GROW until no cluster is odd, then PEEL,
+where the array's GROW is the model's ODD and GROW steps together) and keeps
+the state after each phase in the 24-bit word
 layout (root, growth count, full bits, defect, parity, busy), so the array
 testbench can compare it word for word. On top of the window decoder it
 models ingest (detection events, references, dropped rounds and end marks),
@@ -157,6 +158,15 @@ steps per weight come from its own decoding. At distance 17 a basis window
 takes 1.7, 3.4 and 6.1 growth steps on average with every weight 2, 4 and 7.
 These figures are the model's estimate. They never stand in for the RTL's
 own figures, which come from the top-level harness.
+
+The cost model below was fitted to the weighted RTL before the tile
+redesign, whose decodes ran a separate ODD phase after every MERGE that left
+an odd cluster, and whose peeling engine gathered boundary vertices with no
+contact pass. The RTL now spreads the odd flag inside GROW and runs a
+contact pass at the first boundary root of a window, and the table has not
+been refitted to it, so ``make estimate`` still charges an ODD phase per
+growth step and no contact pass. The latency figures of the README come
+from the RTL runs, not from this estimate.
 
 Each phase is given cycles from the counts the model records for it:
 

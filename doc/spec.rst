@@ -127,7 +127,7 @@ Every vertex-layer is one 24-bit word:
    15:13, growth, "``g``, the number of GROW phases in which the vertex was odd, saturating at 7"
    20:16, full, "edge full, port ``p`` at bit ``16 + p`` for the spatial ports 0 to 3 and the up port 4"
    21, defect, "detection event, toggled only by the peeling engine's own list"
-   22, parity, "at a root the cluster parity, elsewhere the odd flag of the cluster"
+   22, parity, "at a root the cluster parity, elsewhere the odd flag of the cluster, and in PEEL after the contact pass whether a boundary edge of the vertex is full"
    23, busy, "work pending in the current phase, the visited mark in PEEL"
 
 The up bit stands for the time edge to the next newer layer, or for the open
@@ -169,26 +169,21 @@ an independent 2D graph. The newest layer of a non-final window has its up
 edge to the boundary. Layer 0 has no down edge, because its events were
 already corrected by the previous commit.
 
-A decode is a fixed sequence of phases: LOAD, then MERGE, ODD and GROW
-repeated until growth ends, then PEEL. Each phase is defined below as one
-order-independent step, and the RTL may reach the result in any order of
-messages.
+A decode is a fixed sequence of phases: LOAD, then MERGE, and GROW followed
+by MERGE for as long as the MERGE leaves an odd cluster, then PEEL. Each
+phase is defined below as one order-independent step, and the RTL may reach
+the result in any order of messages.
 
 PEEL must be issued between the last growth phase of one window and the LOAD
-of the next, even when nothing is left to peel. Without it the array was
-seen to end the next window's MERGE with parity set on roots that hold no
-defect. The window manager always issues PEEL first, and the array checker
-asserts the order.
-
-The cause lies in the tile's busy column. Every ODD command copies the
-parity bits of every layer into it, and no scan reaches a layer at or above
-``cfg_layers``, so such a layer keeps busy bits set over the words that an
-older window or power-up left there until PEEL clears the column. Without
-PEEL the tiles are still in MERGE when the next window's ``cfg_layers``
-arrives (with the LOAD or ahead of it), and if that window is deeper, the
-merge scan takes these stale vertices and reports tokens for their stale
-roots, which reach the window manager in the next MERGE. PEEL returns the
-tiles to idle and clears the busy column before the configuration changes.
+of the next, even when nothing is left to peel. PEEL returns the tiles to
+idle before the next window's ``cfg_layers`` arrives, which comes with the
+LOAD or ahead of it. A tile still in MERGE at that moment would scan the
+layers that the deeper window newly takes in, whose words (busy bits
+included) an older window or power-up left there, and report tokens for
+their stale roots in the next MERGE. No command writes a busy bit, so the
+visited marks of an older, deeper window stay in those layers until a LOAD
+overwrites them. The window manager always issues PEEL first, and the array
+checker asserts the order.
 
 LOAD
 ~~~~
@@ -234,31 +229,31 @@ vertex that has lost its root role in the meantime becomes a pending token
 again. Tokens for root 0 are dropped. Roots only decrease, so every token
 chain ends.
 
-ODD
-~~~
-
-A cluster is odd when its root ID is not 0 and its parity is 1. The odd
-flag spreads over full edges only. After ODD the parity bit of every vertex
-of an odd cluster is 1 (the odd flag), every other parity bit is 0 and every
-busy bit is 0. When no cluster is odd, growth ends and the decode moves to
-PEEL.
-
 GROW
 ~~~~
 
-Every vertex of an odd cluster grows once, from the state at the start of
-the step. With ``odd_v`` the odd flag of vertex ``v`` and ``w`` the weight of
-each boundary edge of ``v``:
+A cluster is odd when its root ID is not 0 and its parity is 1. When the
+MERGE before it leaves no odd cluster, growth ends and the decode moves to
+PEEL. Otherwise GROW finds every vertex of an odd cluster, since the odd
+flag spreads over full edges only, and grows each of them once, from the
+state at the start of the step. With ``odd_v`` set for the vertices of odd
+clusters and ``w`` the weight of each boundary edge of ``v``:
 
 * ``g_v' = min(g_v + odd_v, 7)``,
 * the full bit of a boundary edge of ``v`` is set when ``g_v' >= w``,
-* ``busy_v' = odd_v``.
+* ``busy_v' = odd_v``,
+* ``parity_v'`` is 1 only at the roots of odd clusters.
 
 No other full bit changes in GROW. A neighbour or time edge that the new
 growth counts make full is found by the MERGE that follows, which starts
-from the vertices that grew. After GROW the parity bit is 1 only at the
-roots of odd clusters. The growth-step count of a window is the number of
-GROW phases.
+from the vertices that grew. The growth-step count of a window is the number
+of GROW phases.
+
+The tiles spread the odd flag and grow in the same pass. A vertex takes the
+flag only while its parity and busy bits are both clear, and it grows and
+sets busy in the scan that forwards the flag, so it grows exactly once. No
+full bit of a neighbour or time edge changes in GROW, so the flag reaches the
+same vertices in any order of scans and messages.
 
 As an example, take a code-capacity X window with weights 5 on both
 diagonals and 7 on the boundary, and two defects joined by one diagonal
@@ -304,8 +299,7 @@ to the next.
    :header: Last command, No slices, One slice per link, Basis
 
    "LOAD, PEEL", 7, 7, "proved on the whole array"
-   ODD, "2,137", "5,737", "tile measures proved on the whole array, their sum by hand"
-   GROW, 35, 35, "tile measure proved on the whole array, no sum over tiles"
+   GROW, "2,137", "5,737", "tile measures proved on the whole array, their sum by hand"
    MERGE, none, none, "argument below, simulation only"
 
 The proofs (``make formal-completion``) read the whole array with its
@@ -316,14 +310,16 @@ message, scan or token in flight and no work left, every message in flight
 and every job in stage 1 carries the kind of the current phase, a scan in
 stage 1 finds every output of its tile free, and tokens exist only in MERGE.
 
-After LOAD and PEEL no tile scans, so only the jobs of the last inputs drain.
+After LOAD and PEEL no tile scans, so only the jobs of the last inputs drain,
+the contact beats of the peeling engine included.
 The job of the last input reaches the tiles ``CMD_DEPTH`` cycles later and
 passes the tile pipeline, and the root is low from cycle 7 of rest. A witness
 shows the root still high in cycle 6.
 
-In ODD each tile keeps a measure of the work it still holds. Every vertex
-with work left weighs 12 (32 with one slice), which is a busy vertex and also
-a vertex without parity, since it may still receive the odd flag. To that
+In GROW each tile keeps a measure of the work it still holds. Every vertex
+that is not yet busy weighs 12 (32 with one slice), and 12 (32) more while
+its parity is also clear, since it may still receive the odd flag and then
+has its own scan ahead of it. To that
 come the messages the tile has in flight, counted down through their
 handshake states, its time pushes and the scan it has picked or holds in
 stage 1. A message that a neighbour has taken stays with its sender until the
@@ -338,17 +334,6 @@ one step taken by hand. The solvers did not get through additions over the
 nine tiles, not even the bare fact that a sum of smaller terms is smaller, so
 no proved property adds the measures. The simulation twin asserts the bound
 itself.
-
-GROW no longer involves the neighbours. A GROW scan takes one vertex off its
-tile's list (parity set, busy clear), raises its ``g``, sets its boundary
-full bits and its busy bit, and writes nothing outside the tile, and there is
-no message, push or token in GROW. A tile's measure is then its own list and
-the job in its stage 1. Nothing another tile does can raise it, and every
-scan lowers it. The tiles therefore finish independently, the array is still
-once the slowest tile is, and the GROW bound follows from one tile's measure
-and the tree depths, with no sum over the tiles. The proofs show a measure of
-at most 12 that falls at least every second cycle, so the bound is ``4 + 2
-(12 + 1) + 5 = 35`` cycles of rest.
 
 For MERGE no bound is proved. A vertex that receives a larger root over a
 full edge turns busy to answer it with no root falling, so a measure has to

@@ -87,15 +87,16 @@ accepted, and the harness reads all three after every CONFIG write, so the
 outcome of each write is checked. Nothing the harness expects follows from
 the time the block takes to decode.
 
-Two inputs take effect at a cycle that the interface leaves open, and the
-harness fails a case that depends on them rather than pick one reading. A
-dropped packet frees its epoch at some point after its TLAST beat, so a
-CONFIG write that needs an epoch entry fails the case when a drop in the 8
-cycles up to its ``T``, or a packet whose fate the case has not yet read
-from DROP_OVF, decides whether an entry is free. A dropped final packet ends
-the next window formed after it, so the case fails when the model's newest
-window of that stream ends on the marked round and the last record of the
-window before it had not left before the drop.
+A dropped packet frees its epoch for a CONFIG write that takes effect in the
+cycle after its TLAST or later, as the interface gives, and the model sees a
+write before a TLAST of the same cycle. Two outcomes remain that the harness
+cannot place, and it fails a case that depends on them rather than pick one
+reading. A CONFIG write that needs an epoch entry fails the case when a
+packet whose fate the case has not yet read from DROP_OVF decides whether an
+entry is free. A dropped final packet ends the next window formed after it,
+so the case fails when the model's newest window of that stream ends on the
+marked round and the last record of the window before it had not left before
+the drop.
 
 Each test reads its case file from ``dv/tests/cases/`` (configuration, noise,
 seeds and the sequence of steps). A test in CI must finish in under a
@@ -145,6 +146,8 @@ minute.
    test-top-d5-reset-timer, review_ctl_reset_timer.txt, "d = 5 build: ROUND_PERIOD 1, then a reset of one cycle; the round timer restarts from the reset period, and every STAGGER value follows the shared round count from reset"
    test-top-d3-review-tile, "review_tile_time.txt, review_tile_erasure.txt", "d = 3 build: time weight 1 against boundary 7 and the reverse, odd time weights, two-layer windows whose newest layer meets the open time boundary, erased edges under weights 1 and 7 on the first and newest layers"
    test-top-d5-review-switch, review_ctl_switch_write.txt, "d = 5 build: a CONFIG write in the cycle of a format switch's first beat (it waits for the next switch), a write equal to the newest epoch at the switch, and WEIGHTS at a switch's first beat (only staged)"
+   test-top-d5-drops, "epoch_drop_framing.txt, epoch_drop_overflow.txt, busy_dropped.txt", "d = 5 build, output held so that three epochs stay in use: a CONFIG write that needs an epoch entry takes effect in the TLAST cycle of a packet dropped for framing (three beats, and two beats on a stream above the count) and of a round dropped for overflow, each the only round of the newest epoch, and is refused with EPOCH_FULL, while the same write in the cycle after is accepted and pending; the accepted sets then open and are decoded bit-exact. STATUS read around packets dropped for framing (long, short, and on streams above the count) with the read address accepted in the first beat's cycle (BUSY low), while a later beat is held back and in the TLAST cycle (BUSY high), and in the cycle after TLAST (BUSY low)"
+   test-top-d3-drops, "epoch_drop_framing.txt, epoch_drop_overflow.txt, busy_dropped.txt", "the same cases on the distance-3 build at distance 3, W 6 and below"
    test-top-slices3-corners, corners.txt, "the corner cases with three retiming slices per link, same seed as test-top-corners"
    test-top-slices3, "the case files of the full-size targets", "every case of the targets in this table that run on the full-size build, each with its own seed, in a run folder of its own, with three retiming slices per link; outside CI because it needs a second full-size model build"
    test-top-target-d17, target_d17_short.txt, "200 rounds of the distance-17 target run with the same pacing, noise and latency limit"
@@ -338,7 +341,7 @@ for every expected record.
 
    seed, value, "seed of the noise, gaps, backpressure and the random initial state"
    cover, names, cover points that must be hit by the end of the case
-   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, or ``auto`` for the wait of the previous anchor), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
+   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, ``auto`` for the wait of the previous anchor, or ``auto2`` for the one before it), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
    check_config, none, "waits for a write started with ``at`` and reads STATUS, CONFIG and ACTIVE against the model"
    clear_status, value, "once the input is idle, writes STATUS with ones to clear BAD_CONFIG and EPOCH_FULL, or the bits of ``value``"
    weights, "value, ppm, x, z, expect, at", "writes WEIGHTS once the input is idle and reads it back, either a raw ``value`` or the weights that the interface's example rule gives for four class probabilities in ppm (``ppm`` for both bases, or ``x`` and ``z``); ``expect`` checks the word, and ``at`` times the write as for ``config``"
@@ -353,6 +356,10 @@ for every expected record.
    error, "stream, pauli, qubit", injects a data error before the stream's next round
    overflow, "stream or streams, extra, final_every, limit", "unmasks OVERFLOW, holds the output, sends rounds round robin over the streams until every one has dropped a round, then ``extra`` more per stream with finals among them, each round classified by DROP_OVF; checks OVERFLOW and ``irq``, releases, waits for every record and clears the flag"
    bad_packet, "stream, kind (short, long, stream), final", "sends a packet that must be dropped for framing"
+   bad_packet (timed), "tlast, busy (first, inside, last, after)", "``tlast`` requires the TLAST beat ``tlast`` cycles after the first beat, for a write placed from that beat. ``busy`` reads STATUS with the read address accepted in the first beat's cycle (BUSY low), in a later cycle while the next beat is held back (high), in the TLAST cycle (high) or in the cycle after it (low); a read before the packet must find BUSY low. DROP_FRAME is compared with the model's count rather than read before the packet, so the packet may anchor a placed write"
+   fill, "stream, limit", "with the output held, sends rounds of a run under way, each classified by DROP_OVF, until one is dropped for overflow"
+   overflow_round, "stream, final, tlast", "sends one round that the case expects to be dropped for overflow, hands it to the model as a drop at its TLAST and fails unless DROP_OVF and OVERFLOW show the drop"
+   expect_status, "overflow, framing, bad_config, epoch_full, pending, busy", "once the input is idle, reads STATUS and checks each named bit against 0 or 1"
    partial, "stream, beats", sends the opening beats of a packet only
    reset, cycles, "resets the block in mid-traffic and restarts the model"
    hold / release / idle, cycles, output hold and plain waiting
@@ -373,9 +380,13 @@ bounded completion on the 3 x 3 x 4 array with SymbiYosys
 (``formal/kuf_array.sby``, ``formal/kuf_tile.sby`` and
 ``formal/kuf_completion.sby``). The harnesses (``rtl/formal/``) leave every
 input free within the rules the window manager keeps: one legal
-configuration held from reset, LOAD first with every layer in order, PEEL
-between a decode and the next LOAD, commands only after the completion rule
-has seen the array quiet, and never a load and an access in one cycle. The
+configuration held from reset, LOAD first with every layer in order, only
+LOAD, MERGE, GROW and PEEL as commands, PEEL between a decode and the next
+LOAD, commands only after the completion rule has seen the array quiet, load
+beats of any loaded layer after PEEL (contact jobs), READ and READ_MARK only
+after PEEL, and never a load and an access in one cycle. The phase order
+within a decode is left free, so the proofs also cover orders the window
+manager never issues, such as GROW straight after LOAD. The
 tile harness drives one tile at a free position of the array, held from
 reset. Its role, select and ID pins carry what the array's row and column
 decode (``kuf_tile_decode``) gives that position at the configured distance,
@@ -394,76 +405,88 @@ cycle.
 .. csv-table::
    :header: Target, Property, Engine, Depth, Wall time, Result
 
-   formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included", smtbmc yices (k-induction), 8 steps (4 cycles), 73 s, proved
-   formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 33 s, proved
-   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 32 s, proved
-   formal-tile_ack, "a tile at any position acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 30 s, proved
-   formal-tile_progress, "an active tile at any position with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 37 s, proved
-   formal-cpl_lemmas, "the completion lemmas in every reachable state, and the root low from cycle 7 of rest after LOAD and PEEL", smtbmc yices (k-induction), 12 steps (12 cycles), 45 s, proved
-   formal-cpl_grow, "at rest in GROW no tile measure rises or exceeds 70, some tile measure falls at least every second cycle until the array is still, a still array stays still and the root falls 5 cycles later (lemmas assumed)", smtbmc yices (k-induction), 6 steps (6 cycles), 48 s, proved
-   formal-cpl_odd, "the same for ODD, with a tile maximum of 118 (lemmas assumed)", smtbmc yices (k-induction), 6 steps (6 cycles), 57 s, proved
-   formal-cpl_lemmas_s1, "as cpl_lemmas, one retiming slice per link", smtbmc yices (k-induction), 12 steps (12 cycles), 44 s, proved
-   formal-cpl_grow_s1, "as cpl_grow, one slice per link, tile maximum 190", smtbmc yices (k-induction), 8 steps (8 cycles), 57 s, proved
-   formal-cpl_odd_s1, "as cpl_odd, one slice per link, tile maximum 318", smtbmc yices (k-induction), 8 steps (8 cycles), 77 s, proved
-   formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, "60 steps, reached at step 19", 51 s, reached
-   formal-reach_root, "a root falls (must fail)", abc bmc3, "60 steps, reached at step 17", 55 s, reached
-   formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, "80 steps, reached at step 25", 68 s, reached
-   formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, "60 steps, reached at step 27", 10 s, reached
-   formal-reach_cpl_idle, "the root still active in cycle 6 of rest after LOAD or PEEL (must fail)", abc bmc3, "24 steps, reached at step 10", 42 s, reached
-   formal-reach_cpl_grow, "the array not yet still in cycle 8 of rest in GROW (must fail)", abc bmc3, "30 steps, reached at step 16", 163 s, reached
-   formal-reach_cpl_odd, "an ODD cycle from cycle 6 of rest on in which no tile measure falls (must fail)", abc bmc3, "30 steps, reached at step 12", 77 s, reached
+   formal-handshake, "four-phase order and stable data at every tile port, both directions, boundary cells included (completion lemmas assumed)", smtbmc yices (k-induction), 8 steps (4 cycles), 26 s, proved
+   formal-root, "no layer's root rises between loads (read from the tile's layer store)", smtbmc yices (k-induction), 6 steps (3 cycles), 15 s, proved
+   formal-completion_tree, "CPL_DEPTH quiet cycles of every tile and token-tree node give a quiet root, and an active tile reaches the root after CPL_DEPTH cycles", smtbmc yices (k-induction), 12 steps (6 cycles), 17 s, proved
+   formal-tile_ack, "a tile at any position acknowledges every request within 8 cycles while the inputs rest", abc pdr, unbounded, 11 s, proved
+   formal-tile_progress, "an active tile at any position with nothing arriving takes its next scan within 14 cycles", abc pdr, unbounded, 11 s, proved
+   formal-cpl_lemmas, "the completion lemmas in every reachable state, and the root low from cycle 7 of rest after LOAD and PEEL, contact beats counted as inputs", smtbmc yices (k-induction), 12 steps (12 cycles), 28 s, proved
+   formal-cpl_grow, "at rest in GROW no tile measure rises or exceeds 118, some tile measure falls at least every second cycle until the array is still, a still array stays still and the root falls 5 cycles later (lemmas assumed)", smtbmc yices (k-induction), 6 steps (6 cycles), 29 s, proved
+   formal-cpl_lemmas_s1, "as cpl_lemmas, one retiming slice per link", smtbmc yices (k-induction), 12 steps (12 cycles), 27 s, proved
+   formal-cpl_grow_s1, "as cpl_grow, one slice per link, tile maximum 318", smtbmc yices (k-induction), 8 steps (8 cycles), 31 s, proved
+   formal-reach_message, "a message is acknowledged (must fail)", abc bmc3, "60 steps, reached at step 19", 25 s, reached
+   formal-reach_root, "a root falls (must fail)", abc bmc3, "60 steps, reached at step 17", 23 s, reached
+   formal-reach_completion, "the array is still active 8 cycles after the last input (must fail)", abc bmc3, "80 steps, reached at step 25", 24 s, reached
+   formal-reach_stall, "a tile waits 8 cycles for its next scan (must fail)", smtbmc yices, "60 steps, reached at step 27", 4 s, reached
+   formal-reach_full, "in MERGE a message makes an edge of weight 3 or more newly full (must fail)", smtbmc yices, "60 steps, reached at step 9", 2 s, reached
+   formal-reach_cpl_idle, "the root still active in cycle 6 of rest after LOAD or PEEL (must fail)", "abc bmc3 and smtbmc yices", "24 steps, reached at step 10", 27 s, reached
+   formal-reach_cpl_grow, "the array not yet still in cycle 8 of rest in GROW (must fail)", "abc bmc3 and smtbmc yices", "30 steps, reached at step 16", 89 s, reached
+   formal-reach_cpl_step, "a GROW cycle from cycle 6 of rest on in which no tile measure falls, on one layer without time edges or accesses (must fail)", "abc bmc3 and smtbmc yices", "40 steps, reached at step 25", 155 s, reached
 
 The completion tasks read the whole array with its command, completion and
 token trees and its links, at any legal distance and depth. ``cpl_lemmas``
 proves the lemmas that every state reached under the rules keeps, and the
-phase tasks assume them, so make runs ``cpl_grow`` and ``cpl_odd`` after
-``cpl_lemmas`` (and the ``_s1`` tasks after ``cpl_lemmas_s1``). The reach
-tasks start from reset with no lemma assumed and run two engines, abc bmc3
-and smtbmc yices, of which abc bmc3 reported first in every run. Their
+GROW tasks assume them, so make runs ``cpl_grow`` after ``cpl_lemmas`` (and
+``cpl_grow_s1`` after ``cpl_lemmas_s1``). In the idle phase a scan job in
+stage 1 is now a contact job whose load beat arrived the cycle before, and
+the idle lemma allows it. The completion reach tasks start from reset with
+no lemma assumed and run two engines, abc bmc3 and smtbmc yices. Their
 witnesses show that the LOAD and PEEL bound cannot be one cycle shorter,
 that GROW can still hold work in cycle 8 of rest, and that a step of two
-cycles is needed.
+cycles is needed. A stall cycle in GROW needs edges that a MERGE has filled,
+and ``reach_cpl_step`` did not reach one within the 600 s limit on the full
+input space (abc bmc3 had cleared at least 18 of the 30 steps). It now runs
+on one layer, without time edges or accesses and with every token taken at
+once, which still gives a legal trace.
 
 The specification (Completion bound) gives the figures that follow from
-these tasks on the 3 x 3 x 4 array, with and without one slice per link.
-The bound after LOAD and PEEL is proved outright. For GROW and ODD the tile
-measures are proved, and the last step, a sum over the nine tile measures,
-was done by hand, because the solvers did not get through additions over
-the tiles. The bound after MERGE is argued, not proved. We tried measures of
-the same kind for MERGE, but a vertex that receives a larger root over a
-fully grown edge turns busy to answer it while no root falls, so the answer
-has to be charged to a later root decrease, and every such measure we found
-gave a bound no tighter than the argued one. Before the measures, a global
-bounded-response task on the array (BMC to 150 steps) did not decide within
-30 minutes, and a per-tile bound on the quiet time (96 cycles) was still
-undecided after 7 minutes of abc pdr. The MERGE bound therefore rests on the
-hop and scan counts of the specification, which are argued, and on
-``tile_ack`` and ``tile_progress``, which are proved at s = 0. No completion
-proof covers links with more than one slice or another array size.
+these tasks on the 3 x 3 x 4 array, with and without one slice per link. The
+bound after LOAD and PEEL is proved outright, with contact beats counted as
+inputs. For GROW the tile measures are proved, and the last step, a sum over
+the nine tile measures, was done by hand, because the solvers did not get
+through additions over the tiles. GROW now floods the odd flag as it grows,
+so its tiles no longer finish on their own and the sum that the ODD phase
+needed before is needed here. A vertex with neither parity nor busy weighs
+twice the vertex weight (12, or 32 with one slice) and an odd vertex not yet
+busy or scanned weighs it once. To that come the tile's messages in flight,
+its pushes and its scan, as before. The tile maximum is 118, or 318 with one
+slice, so the bound is ``4 + 2 (9 M + 2) + 5``, which gives 2,137 cycles of
+rest, or 5,737 with one slice. The new measure closed on the first attempt
+in both forms. The bound after MERGE is argued, not proved. We tried
+measures of the same kind for MERGE, but a vertex that receives a larger
+root over a fully grown edge turns busy to answer it while no root falls, so
+the answer has to be charged to a later root decrease, and every such
+measure we found gave a bound no tighter than the argued one. Before the
+measures, a global bounded-response task on the array (BMC to 150 steps) did
+not decide within 30 minutes, and a per-tile bound on the quiet time (96
+cycles) was still undecided after 7 minutes of abc pdr. The MERGE bound
+therefore rests on the hop and scan counts of the specification, which are
+argued, and on ``tile_ack`` and ``tile_progress``, which are proved at s =
+0. No completion proof covers links with more than one slice or another
+array size.
 
-``make -k formal BUILD=/work/build_formal`` ran the 19 tasks one after another
-on the weighted RTL of commit 7ec7db8 in 16 minutes 14 seconds, with the
-class weights and basis free formal inputs (1 to 7, changed only in the cycle
-of a LOAD command). Every task gave its expected result: handshake 63 s, root
-33 s, completion_tree 38 s, tile_ack 38 s, tile_progress 57 s, cpl_lemmas
-52 s, cpl_grow 39 s, cpl_odd 66 s and their one-slice forms 50, 38 and 86 s
-proved, and the eight witnesses reached, among them the new reach_full
-(a message makes an edge of weight 3 or more newly full, step 9). ``make
-formal-completion`` gave every expected result too (15 minutes 27 seconds),
-on the same files but for one comment and the new witness. An array-wide
-witness of a heavy edge (bmc to depth 72) was too slow and is not in the
-target.
+``make -k formal`` ran the 17 tasks one after another on the redesigned tile
+(LOAD, MERGE, GROW and PEEL, with contact jobs, the working tree of commit
+c546cb0 before it was committed) in 9 minutes 18 seconds, with the class weights and basis free formal
+inputs (1 to 7, changed only in the cycle of a LOAD command), and every task
+gave its expected result. The wall times of the table come from that run.
+Each task uses at most two solver processes. The task list before the
+redesign had 19 tasks, which took 16 minutes 14 seconds on the weighted RTL
+of commit 7ec7db8. The ODD tasks (``cpl_odd``, ``cpl_odd_s1`` and
+``reach_cpl_odd``) are gone, ``cpl_grow`` and ``cpl_grow_s1`` now carry the
+merged GROW measure, and ``reach_cpl_step`` replaces ``reach_cpl_odd``. An
+array-wide witness of a heavy edge (bmc to depth 72) was too slow and is not
+in the target.
 
-Every task fails on a timeout (600 s) or an unknown result. ``make
-BUILD=$PWD/build/formal_h JOBS=2 formal-completion`` ran the twelve tasks of
-the completion target one after another on the RTL of commit 1ad67c3, so at
-most two solver processes ran at once, on the shared project machine at a
-load average between 3 and 9. Every task gave its expected result, and the
-whole target took 12 minutes 1 second of wall time. The wall times of the
-table come from that run, except those of handshake, root, reach_message,
-reach_root, reach_completion and reach_stall, which come from an earlier
-``make -j3 formal`` run that took 2 minutes 41 seconds for the nine tasks
-``make formal`` then had.
+Every task fails on a timeout (600 s) or an unknown result. Two checks of
+the redesign did not close at first. ``handshake`` failed its induction
+step, because a read or a contact job now loads the message register and
+the induction could start in a state where one meets a pending message. It
+now assumes the completion lemmas, which exclude that state, and make runs
+it after ``cpl_lemmas``. ``cpl_lemmas`` itself needed three new lemmas: the
+rules' PEEL flag follows the last command, the tile's contact flag follows
+the last LOAD or PEEL, and a load beat or read reaches a tile only in the
+idle phase.
 
 Each proved property also stands as a concurrent assertion in the bound
 checkers: the handshake in the link checker and the array checker, root
@@ -471,7 +494,7 @@ monotonicity in the tile checker and, through the access bus, in the array
 checker, the completion tree and the acknowledge and scan bounds in the
 array checker, and the completion lemmas, tile measures and phase bounds in
 the completion checker (``rtl/formal/kuf_completion_checker.sv``), which
-also asserts the GROW and ODD bounds that the sum gives. The array checker
+also asserts the GROW bound that the sum gives. The array checker
 asserts the general completion bound of the specification after every
 phase. It also asserts that after LOAD or PEEL the root is low from cycle
 ``LEVELS + 2 + 1 + CPL_DEPTH`` of rest (the command tree, the two-stage tile
@@ -492,7 +515,17 @@ the whole completion bound, and a random initial layer store, over three
 seeds with link slices 0, 1 and 3. It fails on any failed assertion or a
 phase watchdog. The last run passed all nine in 90 seconds, and the longest
 activity after the last input was 73 cycles without slices, 67 with one and
-100 with three. The scan, acknowledge, read-root and completion-bound
+100 with three. On the redesigned tile the nine runs of the testbench as
+it then stood (contact passes after PEEL, reads in PEEL and after each
+MERGE) raised no assertion of the completion checker, but each run failed
+9 to 16 times on the tile checker's read rule (``a_read_outputs_free``), so
+that run of the target did not pass. A copy of the completion checker with
+the GROW tile maximum set to 30 and without the contact job in the idle
+rule, a deliberate test bug, fired both assertions (slices 0, seed 1, 20
+windows). The concurrent twin of the read rule accepts a read on a tile
+with nothing pending in any phase, because the testbench also reads after
+a quiet MERGE. The rules' own PEEL flag has no twin, since the simulation
+has no rules model. The scan, acknowledge, read-root and completion-bound
 assertions were each seen to fire on a copy of the checker with the bound
 tightened or the comparison reversed, and the PEEL rule on a copy of the
 testbench that skips every second PEEL. On the current tile the scan and
@@ -755,7 +788,7 @@ says so. The netlist build has no such wires and runs no latency step.
 The harness also keeps a bracket from the port times as a further check. A
 decode cannot start before the window's last round is accepted, and it must
 end before the last beat of the window's first record, because that record
-needs the whole correction. From below, every MERGE, ODD and GROW phase lasts
+needs the whole correction. From below, every MERGE and GROW phase lasts
 at least ``KUF_CMD_DEPTH + KUF_TILE_PIPE_DEPTH + KUF_CPL_DEPTH +
 max(KUF_CPL_DEPTH, 2)`` cycles under the completion rule. Windows are numbered in the order their first
 records leave, which is the service order. WORST_CYC must be at least the
