@@ -515,11 +515,15 @@ the whole completion bound, and a random initial layer store, over three
 seeds with link slices 0, 1 and 3. It fails on any failed assertion or a
 phase watchdog. The last run passed all nine in 90 seconds, and the longest
 activity after the last input was 73 cycles without slices, 67 with one and
-100 with three. On the redesigned tile the nine runs of the testbench as
-it then stood (contact passes after PEEL, reads in PEEL and after each
-MERGE) raised no assertion of the completion checker, but each run failed
-9 to 16 times on the tile checker's read rule (``a_read_outputs_free``), so
-that run of the target did not pass. A copy of the completion checker with
+100 with three. On the redesigned tile an earlier form of the testbench and the tile
+checker failed each of the nine runs 9 to 16 times on the tile checker's
+read rule (``a_read_outputs_free``), which then also refused a read right
+behind a contact job, although a contact job sends nothing. The rule now
+refuses only a growth scan in stage 1, and the testbench waits out the
+peeling engine's settling time after a contact pass, as the engine does.
+On commit 69cc5ad all nine runs passed in 95 seconds (about 30 contact
+passes each), with the longest activity after the last input 71 cycles
+without slices, 128 with one and 183 with three. A copy of the completion checker with
 the GROW tile maximum set to 30 and without the contact job in the idle
 rule, a deliberate test bug, fired both assertions (slices 0, seed 1, 20
 windows). The concurrent twin of the read rule accepts a read on a tile
