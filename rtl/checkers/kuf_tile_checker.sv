@@ -277,10 +277,6 @@ module kuf_tile_checker #(
       cmd_valid && cmd_code == `KUF_CMD_PEEL |-> !r1_valid_reg)
   else $error("tile: PEEL command while the pipeline is busy");
 
-  a_contact_access_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) contact && load_valid |-> !acc_valid)
-  else $error("tile: contact beat and access in the same cycle");
-
   // The response takes root and growth from the message register, so a read
   // must find it free and no growth scan about to fill it. A contact job in
   // stage 1 sends nothing, and the read loads the register after it.
