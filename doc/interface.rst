@@ -219,13 +219,14 @@ CONFIG and ACTIVE
    "17:16", BASIS, 2, "0 X, 1 Z, 2 both (3 is refused)", next packet
    20, CODECAP, 0, "0 phenomenological, 1 code-capacity", next packet
    21, ERASURE, 0, "0 off, 1 erasure flags in every packet", format switch
+   22, CORR, 0, "0 off, 1 correlated X/Z decoding (needs BASIS 2)", next packet
    "25:24", STREAMS, 0, "stream count minus one", format switch
    28, LOGICAL, 0, "0 full-mask records, 1 logical records", next packet
 
 Other bits are ignored on write and read as 0. A write is refused with
 BAD_CONFIG when DIST is even or outside 3..17, WIN is odd or outside 2..34,
-BASIS is 3, or STREAMS is above 0 with DIST above 9. A refused write changes
-nothing.
+BASIS is 3, CORR is 1 with BASIS 0 or 1, or STREAMS is above 0 with DIST
+above 9. A refused write changes nothing.
 
 The block can also be built for a smaller largest distance and window (the
 ``MAX_DISTANCE`` and ``MAX_WINDOW`` parameters of ``kuf_top``). Such a build

@@ -590,7 +590,7 @@ engine's accesses and contact beats to the array during PEEL.
    release (to ingest), "rel_valid, rel_stream, rel_count", rounds freed after the last basis of a window has written back (pulse)
    buffer read, "br_valid, br_addr, br_ready, br_rdata_valid, br_rdata", loader reads (data one cycle after acceptance)
    write-back done (from buffer), "wb_done, wb_done_stream, wb_done_basis", the write-back of a window is complete
-   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_weights[ALL_WEIGHTS_W]", combinational read of the epoch table
+   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", combinational read of the epoch table
    window settings (to array), "cfg_distance, cfg_layers, cfg_commit_layers, cfg_final, cfg_time_edges, cfg_basis, cfg_weights[CLASS_WEIGHTS_W]", "held from LOAD to the end of PEEL; ``cfg_basis`` (1 bit) is the basis being decoded and ``cfg_weights`` its four class weights from ``epoch_weights`` (fields ``4 * basis`` to ``4 * basis + 3``) in class order, not swapped"
    epoch use (to csr), epoch_in_use[EPOCHS], "epochs carried by rounds that have had their notice and whose last record has not been sent, registered once after the sent pointers so that the register block sees a record sent in cycle ``t`` from cycle ``t + 3``"
    sent (from output), "sent_valid, sent_stream, sent_seq", "pulse in the cycle after the last beat of a round's last record left ``m_axis``"
@@ -599,7 +599,9 @@ engine's accesses and contact beats to the array during PEEL.
    peel control, "peel_start, peel_done", start the engine once the array has grown; done when its last edge is handed to commit
    peel access, "peel_acc_valid, peel_acc_op, peel_acc_layer, peel_acc_tile", passed to the array in PEEL
    peel contact, "peel_contact_valid, peel_contact_layer", contact beats of the engine; in PEEL the beat drives ``load_valid`` and ``load_layer`` in the same cycle
-   descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical", "one per decoded window at peel start; ``desc_last_basis`` marks the last basis of the window (Z with basis both), whose records complete its committed rounds"
+   descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical, desc_corr", "one per decoded window at peel start; ``desc_last_basis`` marks the last basis of the window (Z with basis both), whose records complete its committed rounds; ``desc_corr`` is high for both bases of a correlated window (its epoch has CORR on, so its basis is both)"
+   mark read (to/from commit), "mark_rd_valid, mark_rd_layer[LAYER_W], mark_rd_last, mark_rd_data[DATA_BITS]", "the loader's reads of the X window's mask rows during the Z LOAD of a correlated window, one per layer; no ready, the commit unit serves a read in the cycle it is given and ``mark_rd_data`` holds the row in the next cycle; ``mark_rd_last`` comes with the read of the window's last layer"
+   fold report (from commit), marks_ready, "high from the cycle after the commit unit has folded the last edge of a correlated X window until the cycle after ``mark_rd_last``; the Z LOAD of a correlated window waits for it"
    statistics (to csr), "stat_window, stat_decode_cycles, stat_grow_step", window done pulse with its load-to-last-correction cycles; pulse per GROW phase
    newest window (from csr), "newest_window[LAYER_W]", window size of the newest epoch, the modulus of the stagger's phase counter
 
@@ -682,6 +684,24 @@ never with a loader beat, and only for a loaded layer.
    end mark, applied in order with the notices; with a notice of the same stream in the same cycle it marks the new round
    release, two cycles after ``wb_done`` of the window's last basis
    ``stat_window``, one cycle after ``peel_done``; ``stat_decode_cycles`` counts from the cycle LOAD leaves to the ``peel_done`` cycle
+
+Correlated windows
+~~~~~~~~~~~~~~~~~~
+
+The stream unit takes ``epoch_corr`` into the job with the other settings of
+the window's epoch, and the sequencer passes it on as ``desc_corr`` for both
+bases. For the Z basis of a correlated window the sequencer stays in its
+write-back wait until ``marks_ready`` is high as well, and only then issues
+LOAD and starts the loader. The loader then, for each layer ``l``, issues one
+mark read of layer ``l`` in the cycle its last buffer row of that layer is
+accepted (``mark_rd_last`` with the last layer), and ORs ``mark_rd_data``,
+which arrives together with that row, into the layer's physical erasure
+flags after widening the boundary pairs (specification, section "Correlated
+decoding"), before the Z basis rotation. With erasure off the flags are zero
+and the image is the widened marks alone. A mark read never waits, so the Z
+LOAD keeps its rate of two buffer slots per row: at most 4 cycles per layer
+with erasure and about 2 without. The X LOAD and every window without
+correlation read no mark.
 
 The buffer must answer every descriptor with exactly one ``wb_done``,
 including final windows and empty masks, because the next LOAD of that
@@ -967,6 +987,7 @@ the kept spatial edges on the support counted while the edges arrive.
    "desc_final, desc_first_of_run, desc_logical", 1, closed window, first window of a run, logical-flips output
    desc_last_basis, 1, "the window's last basis (Z with basis both), passed to every record as ``rec_last_basis``"
    desc_distance, DIST_W, distance
+   desc_corr, 1, "correlated window: an X window keeps its mask rows for the mark reads after its fold"
    "edge_valid, edge_ready, edge_end", 1, edge handshake; an end beat closes the window and carries no edge
    "edge_layer, edge_tile, edge_port", "LAYER_W, TILE_W, 3", vertex and port of the edge
    "wb_valid, wb_ready, wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle[TILES]", "1, 1, STREAM_W, 6, BASIS_W, 1, 1, 144", one write-back request per window; slot of round first + commit layers
@@ -974,6 +995,30 @@ the kept spatial edges on the support counted while the edges arrive.
    "frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data", "STREAM_W, 1, 4, 32", frame read (Pauli 0 X frame, 1 Z frame), data one cycle later, zero past the frame
    observables[2*STREAMS], 8, per stream: bit 0 X-basis observable, bit 1 Z-basis observable
    busy, 1, "a descriptor is queued, a window is in progress, or a record or write-back request waits"
+   "mark_rd_valid, mark_rd_layer, mark_rd_last", "1, LAYER_W, 1", "a read of the X window's mask row ``mark_rd_layer`` (from the loader, no ready)"
+   mark_rd_data, DATA_BITS, "the row read in the cycle before, physical order, zero when the X window wrote no bit in it (so every row at or above its commit layers reads zero)"
+   marks_ready, 1, "fold report: high from the cycle after the last edge of a correlated X window is folded until the cycle after ``mark_rd_last``"
+
+Marks and the RAM port. When the end beat of a window with ``desc_corr`` and
+basis X has been folded, the unit raises ``marks_ready`` and keeps that
+window's mask rows and written flags until ``mark_rd_last``: the next
+window (the Z window of the same rounds) does not start, so neither its
+fold nor its clear of the written flags begins, before the cycle after
+``mark_rd_last``. The X window's records are read out meanwhile. Mark reads
+and record reads share the RAM's one port under a fixed rule: a mark read
+always takes the port in the cycle it is given. A record read that would
+fall in that cycle waits for the next cycle, and a record already offered
+whose row a mark read displaces from the RAM output is withdrawn
+(``rec_valid`` low) in the cycle after the mark read and offered again, with
+the same fields, once its row has been read again in the first cycle
+without a mark read. The loader gives at most one mark read every two
+cycles, so a record waits at most two cycles per mark read. The output
+keeps its beat count while a record is withdrawn. Mark reads never wait on
+the commit unit or the output, and the commit unit waits on the loader only
+for those cycles, so no wait forms a loop and a held output holds the Z
+LOAD no more than it holds any LOAD. The fold of an edge never meets a mark
+read, because marks are read only between the X window's end beat and the
+start of the next window.
 
 Correction output
 -----------------
@@ -1028,7 +1073,7 @@ decode length with each window pulse.
    format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
    pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free, epoch_next", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is high while some ``epoch_in_use`` bit is low, and ``epoch_next`` is the first free entry after ``fmt_epoch`` in ring order, ``fmt_epoch`` itself last"
    open (from ingest), "epoch_open, packet_start", "pulses in the cycle a first beat is taken; ``epoch_open`` opens the pending set in entry ``epoch_next``"
-   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_weights[ALL_WEIGHTS_W]", "combinational read of one entry; weight of field ``f = 4 * basis + class`` at bits ``3f + 2 : 3f``"
+   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", "combinational read of one entry; weight of field ``f = 4 * basis + class`` at bits ``3f + 2 : 3f``"
    epoch use (from top), "epoch_in_use[EPOCHS]", "``ingest_epoch_use`` OR the window manager's ``epoch_in_use``"
    newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
    round timer, "round_period[AXIL_DATA_W]", "ROUND_PERIOD, with 0 given as 1"

@@ -447,6 +447,46 @@ events. For every vertex in the commit region, the number of kept edges that
 end on it (crossing time edges included) is odd exactly when its loaded
 detection event is set.
 
+Correlated decoding
+-------------------
+
+With the correlation field of the set on (it requires basis "both"), the Z
+decode of each window uses the X decode of the same window. A Y error flips
+a data qubit's edge in both graphs, and under depolarizing noise (X, Y and Z
+each with probability ``p/3``) a qubit whose Z-type flip the X decode found
+carries an X-type flip as often as not, whose weight
+``log((1 - q) / q)`` is 0. The Z decode therefore treats such qubits as
+erased.
+
+* The marks of a window are the data qubits whose mask bit its X records set,
+  that is the kept spatial edges of the X decode in the commit layers,
+  boundary edges included, each in the layer of its edge. Time edges give no
+  mark, and the buffer region gives none (its rounds are marked when a later
+  window commits them).
+* Boundary pairs widen the marks. The X plaquettes ``(i, 1)`` with ``i`` odd,
+  ``1 <= i <= d - 2``, each hold the two left boundary qubits ``(i - 1, 0)``
+  and ``(i, 0)``, and the X plaquettes ``(i, d - 1)`` with ``i`` even,
+  ``2 <= i <= d - 1``, the two right boundary qubits ``(i - 1, d - 1)`` and
+  ``(i, d - 1)``. A mark on either qubit of a pair marks both. The corner
+  qubits ``(d - 1, 0)`` and ``(0, d - 1)`` belong to no pair. At distance 3
+  the pairs are {(0, 0), (1, 0)} and {(1, 2), (2, 2)}.
+* In the Z decode, the erasure image of layer ``l`` is the OR of the round's
+  erasure flags (when erasure is on) and the widened marks of layer ``l``,
+  placed through the Z basis rotation like the flags. A marked edge starts
+  full at LOAD whatever its class weight, exactly as an erased edge.
+* The rule runs one way: the X decode never sees marks, and nothing else of
+  the Z decode changes. Records, frames and observables are formed as
+  without correlation.
+
+Marks are the decoder's chosen representative, not the physical error. The
+two boundary qubits of a pair differ by a weight-2 Z stabilizer, so the X
+decode picks one of them by port order, and the widening keeps a Y error on
+the other from being handed to the Z graph on the wrong qubit. The rule
+suits depolarizing-like noise, where Y errors are about as likely as Z
+errors. Where Y errors are rare (independent X and Z flips), a mark is no
+evidence of an X flip, and its weight-0 edge costs accuracy, so correlation
+is left off for such noise.
+
 Windows
 -------
 
@@ -556,8 +596,8 @@ A set is the fields written to CONFIG together with the eight edge weights
 staged in WEIGHTS, which the CONFIG write takes in, so a set always applies
 whole. It is checked first and refused with BAD_CONFIG when the distance is
 even or outside 3..17, the window is odd or outside 2..34, the basis field is
-3, more than one stream is configured above distance 9, or a staged weight
-is out of range (see WEIGHTS in the interface document). A refused set
+3, more than one stream is configured above distance 9, correlation is on
+with a single basis, or a staged weight is out of range (see WEIGHTS in the interface document). A refused set
 changes nothing, and a pending set stays pending.
 
 Every valid set is compared with the newest epoch, weights included. A set

@@ -48,6 +48,7 @@
 #define KUF_CFG_BASIS_MASK      (0x3u << KUF_CFG_BASIS_SHIFT)
 #define KUF_CFG_CODECAP         (1u << 20)
 #define KUF_CFG_ERASURE         (1u << 21)
+#define KUF_CFG_CORR            (1u << 22)
 #define KUF_CFG_STREAMS_SHIFT   24
 #define KUF_CFG_STREAMS_MASK    (0x3u << KUF_CFG_STREAMS_SHIFT)
 #define KUF_CFG_LOGICAL         (1u << 28)

@@ -192,6 +192,7 @@
 `define KUF_CFG_BASIS_MSB   17
 `define KUF_CFG_CODECAP     20
 `define KUF_CFG_ERASURE     21
+`define KUF_CFG_CORR        22
 `define KUF_CFG_STREAMS_LSB 24
 `define KUF_CFG_STREAMS_MSB 25
 `define KUF_CFG_LOGICAL     28
