@@ -228,6 +228,28 @@ BAD_CONFIG when DIST is even or outside 3..17, WIN is odd or outside 2..34,
 BASIS is 3, CORR is 1 with BASIS 0 or 1, or STREAMS is above 0 with DIST
 above 9. A refused write changes nothing.
 
+CORR turns on correlated decoding (specification, section "Correlated
+decoding"). The Z decode of each window then treats as erased the data
+qubits that the X decode of the same window corrected in its committed
+rounds, each boundary pair widened. The X-basis records are the same with
+CORR on or off, while the Z-basis records, the X frame, the Z-basis
+observable and the decode counters (CLUSTERS, GROW_STEPS, WORST_CYC) can
+differ. Software should set CORR when Y errors are about as likely as Z
+errors, as under depolarizing noise. For independent X and Z flips it
+should stay off, because there a corrected Z flip says nothing about an X
+flip on the same qubit and the erased edges cost accuracy.
+
+CORR is part of the set like every other field and applies at the next
+packet under the epoch rule below. A change in mid-run therefore reaches
+the first window that starts with a round accepted after the change opened,
+and both bases of a window always run with the same CORR. As an example, at
+distance 9 with W = 18 and windows starting at rounds 36 and 45, a write of
+CORR 1 that lands between rounds 40 and 41 leaves the Z decode of the window
+of rounds 36 to 53 without marks, although that window commits round 41.
+The window from round 45 on is the first to take marks. BASIS and CORR share
+byte 2 of the register, so a write that returns to a single basis clears
+CORR in the same word.
+
 The block can also be built for a smaller largest distance and window (the
 ``MAX_DISTANCE`` and ``MAX_WINDOW`` parameters of ``kuf_top``). Such a build
 also refuses with BAD_CONFIG a DIST above its ``MAX_DISTANCE`` or a WIN above
@@ -423,6 +445,8 @@ Meeting requests
    "WEIGHTS write followed at once by a CONFIG write", "the register block takes one AXI4-Lite write at a time, so the CONFIG write always takes the weights of a WEIGHTS write that came before it"
    "packet between a CONFIG write and a WEIGHTS write", "the packet opens the set of the CONFIG write, with the weights staged before that write, never half a set"
    "CONFIG write without a format change that needs a new epoch while all four are in use", "refused with EPOCH_FULL, nothing changes, no packet is held"
+   "CONFIG write with BASIS 0 or 1 and CORR 1, including one that changes only BASIS of a correlated set", "refused with BAD_CONFIG, nothing changes"
+   "CONFIG write that changes CORR between the X and the Z decode of a window", "both bases of the window keep the epoch of its first round, so its Z decode takes marks exactly when that epoch has CORR 1"
    "CONFIG write and the last record of a round of an older epoch", "the record counts as sent when its last beat was transferred three or more cycles before the write takes effect"
    "CONFIG write and the TLAST beat of a packet dropped for framing or overflow", "the packet counts as dropped when its TLAST beat was accepted one or more cycles before the write takes effect, so a write that takes effect in the TLAST cycle still finds the packet's epoch in use"
    "AXI4-Lite read and write in the same cycle", "the order is free, so a read of the written register may return the old or the new value; software waits for the write response when the order matters"

@@ -452,11 +452,11 @@ Correlated decoding
 
 With the correlation field of the set on (it requires basis "both"), the Z
 decode of each window uses the X decode of the same window. A Y error flips
-a data qubit's edge in both graphs, and under depolarizing noise (X, Y and Z
+a data qubit's edge in both graphs. Under depolarizing noise (X, Y and Z
 each with probability ``p/3``) a qubit whose Z-type flip the X decode found
-carries an X-type flip as often as not, whose weight
-``log((1 - q) / q)`` is 0. The Z decode therefore treats such qubits as
-erased.
+carries an X-type flip with probability ``q = 1/2``, and an edge of that
+probability has the weight ``log((1 - q) / q) = 0``. The Z decode therefore
+treats such qubits as erased.
 
 * The marks of a window are the data qubits whose mask bit its X records set,
   that is the kept spatial edges of the X decode in the commit layers,
@@ -486,6 +486,56 @@ suits depolarizing-like noise, where Y errors are about as likely as Z
 errors. Where Y errors are rare (independent X and Z flips), a mark is no
 evidence of an X flip, and its weight-0 edge costs accuracy, so correlation
 is left off for such noise.
+
+A Y error at distance 3
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Take distance 3 with every weight 2, one Y error on data qubit (1, 0) in a
+round of the commit region and no other error. The outcome is the same in
+both noise models. The X stabilizers (0, 2), (1, 1), (2, 2) and (3, 1) sit
+in tiles 0, 8, 16 and 24, and the rotation places the Z stabilizers
+(2, 3), (1, 2), (2, 1) and (1, 0) in the same tiles (see Geometry). Qubit
+(1, 0) belongs to the X stabilizer (1, 1) and to the Z stabilizers (1, 0)
+and (2, 1).
+
+The Z part of the error fires only the X stabilizer (1, 1) in tile 8 (X bit
+1 of the packet), the one X plaquette that holds both (0, 0) and (1, 0). Both
+qubits are boundary edges of tile 8, (0, 0) on port NW and (1, 0) on port
+SW. They have the same class, so they become full together in the second
+GROW and the cluster's root is the boundary. The peeling engine gives tile 8
+its first full boundary edge in port order as the parent edge, which is NW,
+and the X record of the round flips (0, 0). That is a good Z correction,
+because Z on (0, 0) and (1, 0) together is the Z stabilizer (1, 0).
+
+The mark on (0, 0) is widened to the pair {(0, 0), (1, 0)}. The X part of
+the error fires the Z stabilizers (1, 0) and (2, 1), in tiles 24 and 16 (Z
+bits 3 and 2). In the Z graph, (0, 0) is the boundary edge on port NW of
+tile 24 (array position (2, 0)), and (1, 0) is the edge between port NE of
+tile 24 and port SW of tile 16 (array position (2, 1)). Both edges start
+full at LOAD. The first MERGE leaves one cluster that holds both defects
+and a full boundary edge, so its root is 0, no cluster is odd, and PEEL
+follows without a growth step. The engine starts at tile 16, the defect
+with the smaller ID. The only child of the boundary is tile 24, the one
+vertex with a full boundary edge, and tile 24 lists tile 16 across the edge
+of (1, 0). The reverse pass emits the parent edge of tile 16 (port SW) and
+clears the defect of tile 24, so the Z record flips (1, 0) and the X part of
+the error is corrected exactly.
+
+Without the widening only (0, 0) would be erased. Tile 24 then shares a
+cluster with the boundary from LOAD on, and tile 16 is odd on its own. It
+grows twice, after which its boundary edges to the bottom row ((2, 1) on
+port NE and (2, 0) on port SE) and its neighbour edges are full. The peel
+emits (2, 1) for tile 16 and (0, 0) for tile 24. X flips on (0, 0), (1, 0)
+and (2, 1) join the top row to the bottom, a logical X, so the Z-basis
+observable is wrong. With correlation off, tiles 16 and 24 each grow once,
+the edge of (1, 0) between them fills, and the pair is corrected on (1, 0).
+
+.. csv-table::
+   :header: Z decode, Erased edges of the layer, Growth steps, Z record flips, Logical X error
+
+   "widened marks (the rule)", "(0, 0), (1, 0)", 0, "(1, 0)", no
+   "mark on (0, 0) only", "(0, 0)", 2, "(0, 0), (2, 1)", yes
+   "correlation off", none, 1, "(1, 0)", no
 
 Windows
 -------
@@ -597,8 +647,9 @@ staged in WEIGHTS, which the CONFIG write takes in, so a set always applies
 whole. It is checked first and refused with BAD_CONFIG when the distance is
 even or outside 3..17, the window is odd or outside 2..34, the basis field is
 3, more than one stream is configured above distance 9, correlation is on
-with a single basis, or a staged weight is out of range (see WEIGHTS in the interface document). A refused set
-changes nothing, and a pending set stays pending.
+with a single basis, or a staged weight is out of range (see WEIGHTS in the
+interface document). A refused set changes nothing, and a pending set stays
+pending.
 
 Every valid set is compared with the newest epoch, weights included. A set
 equal to it cancels the pending set and opens nothing. Any other valid set
@@ -606,14 +657,14 @@ becomes the pending set and replaces an earlier one. The table holds four
 epochs, and a round carries the epoch that is current when its first beat is
 accepted.
 
-A pending set that changes no format field (the edge weights are not one)
-opens a new epoch at the next packet whose first beat is accepted, on any
+A pending set that changes no format field (the edge weights and the
+correlation field are not format fields) opens a new epoch at the next packet whose first beat is accepted, on any
 stream. A write that takes effect in the cycle that first beat is accepted is
 not seen by that packet and waits for the next one.
 
 A pending set that changes a format field (distance, erasure, streams)
-waits whole, including its window size, basis, noise model, output format
-and edge weights. It opens a new epoch at ingest at the first packet after every
+waits whole, including its window size, basis, noise model, output format,
+correlation field and edge weights. It opens a new epoch at ingest at the first packet after every
 stream's last round was final, and that packet is framed with the new
 format. Here a stream's last round is its last packet that was accepted,
 dropped for overflow, or dropped for framing with the final mark, and a
@@ -633,7 +684,9 @@ rounds already buffered.
 Every window is decoded with the epoch of its first round. A run that is
 under way when a format change is written therefore finishes wholly under
 its old settings, and an in-place change reaches the first window that
-starts with a round accepted after the change opened. The interface document
+starts with a round accepted after the change opened. Both bases of a
+window share that epoch, so its Z decode takes marks from its X decode
+exactly when the epoch has correlation on. The interface document
 gives the exact cycles at which a write meets a packet or a record, and a
 worked example.
 

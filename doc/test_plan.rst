@@ -372,6 +372,86 @@ for every expected record.
    latency, p99_under, "waits for every record, prints the window latency percentiles, DROP_OVF and the decode-length check; with ``p99_under`` it also prints the latency by part and fails unless every window was measured and the 99th percentile is below the limit"
    accuracy, "p, shots, seed, minutes, progress, weights, data_ppm, meas_ppm, block, chunk", "sends the shots of the model's accuracy run (same sampler, seed and order) at the configured distance until ``shots`` or the wall-clock budget is reached, with at most three shots in the block; ``+minutes=N`` on the command line replaces the budget. With ``weights`` (a list of WEIGHTS words, or ``derived``) it sends the shots of ``make accuracy-weights`` instead (``data_ppm``, ``meas_ppm``, ``block``, ``chunk``), each chunk once under each setting, and counts the model's failures per setting"
 
+Correlated decoding
+-------------------
+
+Correlated decoding (specification, section "Correlated decoding") is
+checked at four levels: the model's own tests of the rule, the unit
+testbenches of the register block, window manager and commit unit, the
+bound checkers, and top-level cases that compare the block with the model
+bit for bit. With CORR 0 the block must stay bit-exact and cycle-exact, so
+every existing target must print the same cycle counts, latency lines and
+WORST_CYC as on the RTL before the feature (commit 0dd32a3).
+
+None of the targets below has run on the correlated RTL yet. Their results
+will be entered here as they run, and until then the design review lists
+its cases 25 to 27 as planned.
+
+.. csv-table::
+   :header: Target, What the correlated cases check
+
+   test-model, "the pairs widened on both sides at d = 3, 5, 9 and 17, the corner qubits left unpaired, marks taken from the commit layers only, the X decode unchanged by the field, marks ORed with the erasure flags, marks under unequal class weights, bit 22 of the CONFIG word and the refusal with a single basis, and the review cases: the example of the specification (a Y on (1, 0) at d = 3), a Y on each boundary qubit of each boundary vertex at d = 3 and 5 with no logical error, a buffer-region Y with and without an unrelated boundary cluster in the commit region (the same Z decode of its rounds), and Z on (0, 0) with X on (1, 0)"
+   test-csr, "CORR accepted with BASIS 2 and refused with BAD_CONFIG with BASIS 0 or 1, read back in CONFIG and ACTIVE, a set that differs only in CORR opening a new epoch at the next packet, pending sets replaced and cancelled by CORR changes, and ``epoch_corr`` on the epoch table read port"
+   test-wm, "The commit model raises ``marks_ready`` a random time after the X window's ``peel_done`` and answers mark reads. Every Z load beat's erasure image is compared with the rotated OR of the widened marks and the flags, worked out by the testbench itself, at distances 3, 5, 9 and 17 where the builds allow, with erasure on and off. No Z LOAD may start before ``marks_ready``, the mark reads come one per layer in order with ``mark_rd_last`` on the last, and the load rate stays at most 4 cycles per layer with erasure."
+   test-commit, "A loader model reads marks every two cycles, and at random gaps of two or more, after ``marks_ready``. ``mark_rd_data`` is compared with the testbench's own record of folded edges (zero for unwritten rows and for rows at or above the commit layers) under random output backpressure with long holds. A withdrawn record must come back with the same fields, the next window must wait until after ``mark_rd_last``, and a reset of one cycle falls among the mark reads."
+
+Every existing check of these four targets must still pass unchanged.
+
+The bound checkers gain the following assertions. Each is to be seen firing
+on a copy of its checker or of the design kept outside the tree, a
+deliberate test bug, and the result is entered here when it has been run.
+
+.. csv-table::
+   :header: Checker, Assertion
+
+   commit unit, "a record is withdrawn only in the cycle after a mark read, and comes back with the same fields"
+   commit unit, "no write to a mask row of the X window between its end beat and ``mark_rd_last``"
+   commit unit, "no mark read in a cycle with a fold read or write"
+   commit unit, "``mark_rd_valid`` only while ``marks_ready`` is high"
+   commit unit, "the next window never starts while ``marks_ready`` is high"
+   window manager, "no LOAD of the Z basis of a correlated window while ``marks_ready`` is low"
+   window manager, "mark reads only during the Z LOAD of a correlated window, one per layer in order, the last with ``mark_rd_last``"
+
+Their cover properties must each be hit by ``make coverage``: a mark read in
+a cycle in which a record read was due, a mark read while a record waits
+with ``rec_ready`` low, the Z LOAD waiting for the fold report, a boundary
+pair widened from a mark on one of its qubits only (once on the left side
+and once on the right), and a mark on a qubit whose erasure flag is also
+set.
+
+The top-level cases run with CORR 1 and basis both unless the table says
+otherwise, and compare every record, frame, observable and counter with the
+model bit for bit. The review cases run in ``make test-top-d3-corr-review``
+and ``make test-top-d5-corr-review``. The other cases are listed by what
+they check, and their targets join ``TEST_TARGETS`` with their case files.
+
+.. csv-table::
+   :header: Case, Build, What it checks
+
+   review cases, "d = 3 and d = 5", "a Y on each boundary qubit of each boundary vertex on both sides, alone in a commit layer, bit-exact and with no logical error in the frames and observables; a buffer-region Y beside an unrelated boundary cluster in the commit region and the same without it; Z on (0, 0) with X on (1, 0) and no Y at d = 3"
+   placed Y errors, "d = 3 or 5", "a Y in a commit layer, in the buffer region, and on both sides of the commit line in rounds next to each other"
+   marks and erasure, "d = 3 or 5", "marks with erasure on and off, a mark on a qubit that is already erased, and marks under unequal class weights"
+   epoch rule, full size, "CORR and BASIS changed in mid-run on one stream while another stream drains, and a set with CORR 1 and one basis refused with BAD_CONFIG, nothing changed"
+   traffic, full size, "four streams at d = 9 with CORR 1; the output held until ingest overflows"
+   reset, "d = 3 or 5", "a reset of one cycle while the Z LOAD reads marks, then new runs compared with a fresh model"
+   generated, every distance, "Y errors with CORR 1 at every distance from 3 to 17, depolarizing and separate X, Y and Z rates, erasure on and off, random weights; a few fixed seeds in CI and a longer run outside it"
+
+The targets of the requirements are measured by dedicated runs outside CI,
+like those of "Targets" below.
+
+.. csv-table::
+   :header: Target, Run, Passes when
+
+   accuracy-corr, "the model at d = 5 and 9 with shots built as in ``make accuracy``, W = 2d, basis both, data errors depolarizing at 1.5% (0.5% each of X, Y and Z), measurement errors 1%, enough shots for at least 100 failures without correlation at each distance, the same shots decoded with correlation on; beside it independent X and Z flips with 1.0% data flips seen by each basis", "with depolarizing noise the failure rate with correlation is below the rate without, and their Wilson 95% intervals do not overlap; the independent-flip run is reported whatever it shows"
+   target-accuracy-corr-rtl-d5, "a subset of the depolarizing shots of accuracy-corr through the distance-5 build with CORR 1", "every record is bit-exact and the failure counts equal the model's on the same shots"
+   target-latency-d17-corr, "one stream at d = 17 with the window and pacing of target-latency-d17, basis both, CORR 1, 2,000 rounds, data errors 0.1% split evenly into X, Y and Z, measurement errors 0.1%", "no round is dropped, every record is bit-exact and the 99th-percentile latency is below 2,000 cycles"
+   target-latency-d9x4-corr, "four streams at d = 9 with the window, pacing and starts of target-latency-d9x4, basis both, CORR 1, 20,000 rounds per stream, the rates of target-latency-d17-corr", "the limits of target-latency-d9x4"
+
+The Z LOAD of a correlated window also waits for the commit unit's fold
+report, and each of its mark reads can hold back a record read of the X
+window by up to two cycles. The two latency runs measure that cost against
+the limits of the runs without correlation.
+
 Formal proofs
 -------------
 
