@@ -48,8 +48,11 @@ Ports
    s_axil_rready, in, 1,
    irq, out, 1, "high while a sticky STATUS flag and its IRQ_MASK bit are both set"
 
-The top level has one parameter, ``LINK_SLICES`` (default 0), the number of
-retiming slices in every tile link. It changes latency only, never a result.
+The top level has three parameters. ``MAX_DISTANCE`` (17) and
+``MAX_WINDOW`` (34) set the largest distance and window of the build (see
+CONFIG and ACTIVE below), and ``LINK_SLICES`` (default 0) is the number of
+retiming slices in every tile link, which changes latency only, never a
+result.
 
 ``scan_en`` is the test enable of the clock gates in front of the layer
 stores and the message registers of every tile. When it is high every gate
