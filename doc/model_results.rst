@@ -147,6 +147,116 @@ run shows only that the block decodes them as the model does under both
 weight settings. The model's counts equal those of ``kuf_model_run weights``
 over the same first shots. The rates come from ``make accuracy-weights``.
 
+Correlated decoding
+-------------------
+
+With correlation on, the model decodes the X window first and keeps the
+masks of its records, one per commit layer in physical order. It widens
+each mask by the boundary pairs and ORs it with the round's erasure flags
+before placing the image through the Z rotation, so a marked edge is full
+after LOAD like an erased one. Buffer layers take the flags alone, and with
+erasure off the Z image holds the marks alone. This happens in the model's
+window decode, the same code that the top-level harness calls, so the
+harness compares the RTL against it. The X window, the records, the frames
+and the observables are formed as before. The window statistics show
+whether a window was decoded under a correlated set and how many
+qubit-layers its Z decode took as marked.
+
+``make test-model`` checks the rule with directed and random runs.
+
+.. csv-table::
+   :header: Test, What it checks
+
+   correlation set, "correlation with one basis refused with BAD_CONFIG, part of the set but not of the format, opens at the next packet"
+   widening, "at d = 3, 5, 9 and 17 the pairs of the rule equal the two boundary qubits of every X vertex that has two, a mark on each qubit widens to its pair alone, the corners stay unpaired"
+   review cases, "d = 3 Y on (1, 0), a Y on every boundary qubit at d = 3 and 5, a buffer-region Y with and without a commit-region boundary cluster, Z(0, 0) with X(1, 0) and with X(2, 0)"
+   erasure and weights, "marks ORed with commit and buffer flags, a mark on an erased qubit, marked edges full after LOAD with Z weights 7, 1, 7 and 7"
+   random runs, "64 runs at d = 3 to 9 with depolarizing noise, erasure on and off and random weights, decoded with correlation off and on. The X records, frame and windows are the same, and every Z image equals the rule worked out from the X window's own masks"
+   Pauli noise, "pure X, Y and Z, the rates each basis sees, outcome frequencies, the exact draw sequence"
+
+The review cases give the following. A Y on (1, 0) at d = 3 is recorded by
+the X decode on (0, 0), the first boundary port of its vertex in port
+order. The widened marks are (0, 0) and (1, 0), and the Z decode corrects
+(1, 0) with no logical error. With the mark on (0, 0) alone the same Z
+window corrects (0, 0) and (2, 1), which with the error on (1, 0) is a
+logical X. A Y on any boundary qubit at d = 3 and d = 5 decodes with no
+logical error. In a copy of the model without widening, only the Y on
+(1, 0) at d = 3 failed. In the buffer-region case the peel of the
+commit-region cluster does walk into the buffer region. The Z decode of
+that window (defects, peeled edges, records, write-back, growth steps and
+the words its buffer layers load) is the same with and without the
+cluster, and only its commit layer holds the cluster's own marks. For Z(0, 0) with X(1, 0) the marks (0, 0) and (1, 0) happen to
+cover the X error, and both settings decode it. For Z(0, 0) with X(2, 0) no
+X error backs the mark, the Z decode corrects (0, 0) and (1, 0) and leaves
+a logical X, while without correlation the decode is correct.
+
+The sampler has a Pauli mode for these runs. Every noisy round takes one
+uniform number ``u`` per qubit, which gives X when ``u < px``, Y when
+``px <= u < px + py`` and Z when ``px + py <= u < px + py + pz``. A Y
+flips the qubit in both bases. Erasures and measurement errors are drawn
+after it as before. The independent sampler and its draws are unchanged.
+``make accuracy`` and the distance-5 run of ``make accuracy-weights`` gave
+the figures above again, and the distance-9 weighted run was not repeated.
+
+Correlated accuracy
+~~~~~~~~~~~~~~~~~~~
+
+``make accuracy-corr`` decodes every shot twice, with correlation off and
+on. Shots are built as in ``make accuracy`` (``d`` noisy rounds and a
+perfect final round, ``W = 2d``, basis "both", every weight 2), and a shot
+fails when either observable is wrong. Data errors are depolarizing at 1.5%
+(X, Y and Z 0.5% each) and measurement errors 1%, so each basis sees 1.0%
+data flips. Beside them we ran independent X and Z flips of 1.0% per basis
+with the same measurement errors, where a Y occurs only when both flips
+meet. Shots come in blocks of 500 seeded as in the weighted run (seed 1),
+and each run ends with the shortest run of blocks whose failures without
+correlation reach 1,000. The target asks for at least 100. At 100 the
+distance-5 intervals overlapped (107 against 89 failures on the first
+9,000 shots), so we stop at 1,000 for every run. The intervals are 95%
+Wilson score intervals.
+
+.. csv-table::
+   :header: Noise, Distance, Shots, Correlation, X fails, Z fails, Failures, Shot failure rate, 95% interval
+
+   depolarizing, 5, "89,000", off, 509, 508, "1,003", 1.13e-2, 1.06e-2 to 1.20e-2
+   depolarizing, 5, "89,000", on, 509, 318, 814, 9.15e-3, 8.54e-3 to 9.79e-3
+   depolarizing, 9, "503,000", off, 491, 513, "1,001", 1.99e-3, 1.87e-3 to 2.12e-3
+   depolarizing, 9, "503,000", on, 491, 167, 655, 1.30e-3, 1.21e-3 to 1.41e-3
+   independent, 5, "87,000", off, 486, 524, "1,007", 1.16e-2, 1.09e-2 to 1.23e-2
+   independent, 5, "87,000", on, 486, 810, "1,285", 1.48e-2, 1.40e-2 to 1.56e-2
+   independent, 9, "518,500", off, 468, 532, "1,000", 1.93e-3, 1.81e-3 to 2.05e-3
+   independent, 9, "518,500", on, 468, 890, "1,358", 2.62e-3, 2.48e-3 to 2.76e-3
+
+Under depolarizing noise the rate with correlation is below the rate
+without it at both distances with the intervals apart, so the target is
+met. The X failures are the same shot for shot, because the X decode never
+sees the marks, and the Z failures fall by 37% at distance 5 and 67% at
+distance 9. On the same shots 312 failed only without correlation and 123
+only with it at distance 5, and 428 and 82 at distance 9. Under
+independent flips correlation raises the Z failures by 55% at distance 5
+and 67% at distance 9, with the intervals apart the other way (18 against
+296 and 67 against 425 shots failing under one setting only). This is the
+cost of weight-0 edges that no X error backs, and the reason the field is
+left off for such noise.
+
+Every shot here is one final window, so the marks come from windows that
+commit all their layers. The buffer-region rule is covered by the review
+cases and the random runs of ``make test-model``, not by this study. The
+run took 4 minutes 37 seconds with three threads (``MODEL_THREADS=3``), of
+which distance 9 took 137 and 125 seconds.
+
+``make accuracy-corr-export`` writes the first shots of the depolarizing
+run (200 at distance 5 by default, ``CORR_EXPORT_SHOTS`` and
+``CORR_EXPORT_DISTANCE``) to ``corr_shots_d5.txt`` in the model's build
+folder. Each shot lists the raw X and Z stabilizers of its rounds in packet
+order and the model's failures without and with correlation. A testbench
+can instead draw the same shots itself with the sampler
+(``NoiseRates::depolarizing(0.015, 0.01)``, one stream per block seeded by
+``block_seed``) and compare its failure counts with
+``kuf_model_run corr --distance 5 --shots N --data-ppm 15000
+--measurement-ppm 10000 --target 0 --min-failures 0``, which counts exactly
+the first ``N`` shots.
+
 Decode-cost estimate
 --------------------
 

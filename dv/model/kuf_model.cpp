@@ -79,6 +79,42 @@ uint32_t weights_word_from_ppm(const std::array<std::array<long, kClasses>, 2>& 
   return weights_word({weights_from_ppm(ppm[0]), weights_from_ppm(ppm[1])});
 }
 
+int boundary_partner(int distance, int qubit) {
+  if (distance < kDistanceMin || distance > kDistanceMax || distance % 2 == 0) {
+    throw ModelError("bad distance " + std::to_string(distance));
+  }
+  if (qubit < 0 || qubit >= distance * distance) throw ModelError("qubit outside the code");
+  const int r = qubit / distance;
+  const int c = qubit % distance;
+
+  // Pair {(i - 1, c), (i, c)} of X plaquette (i, 1), i odd, or (i, d - 1), i even
+  int i = -1;
+  if (c == 0) {
+    i = r % 2 == 1 ? r : r + 1;
+    if (i > distance - 2) return -1;
+  } else if (c == distance - 1) {
+    i = r % 2 == 0 ? r : r + 1;
+    if (i < 2 || i > distance - 1) return -1;
+  } else {
+    return -1;
+  }
+  const int partner_row = r == i ? i - 1 : i;
+  return partner_row * distance + c;
+}
+
+std::vector<uint8_t> widen_marks(int distance, const std::vector<uint8_t>& marks) {
+  if (static_cast<int>(marks.size()) != distance * distance) {
+    throw ModelError("widen_marks: marks must hold d*d flags");
+  }
+  std::vector<uint8_t> widened = marks;
+  for (int q = 0; q < distance * distance; ++q) {
+    if (!marks[q]) continue;
+    const int partner = boundary_partner(distance, q);
+    if (partner >= 0) widened[partner] = 1;
+  }
+  return widened;
+}
+
 Config Config::reset_for(const BuildSize& build) {
   Config config;
   config.build = build;
@@ -103,6 +139,7 @@ std::string Config::check() const {
     return "more than one stream needs distance 9 or below";
   }
   if (basis != Basis::X && basis != Basis::Z && basis != Basis::Both) return "bad basis";
+  if (correlation && basis != Basis::Both) return "correlation needs basis both";
   for (int b = 0; b < 2; ++b) {
     const std::string fault = check_weights(weights[b]);
     if (!fault.empty()) return (b == 0 ? "X " : "Z ") + fault;
@@ -117,8 +154,8 @@ bool Config::same_format(const Config& other) const {
 
 bool Config::same_set(const Config& other) const {
   return same_format(other) && window == other.window && basis == other.basis &&
-         code_capacity == other.code_capacity && logical_output == other.logical_output &&
-         weights == other.weights;
+         code_capacity == other.code_capacity && correlation == other.correlation &&
+         logical_output == other.logical_output && weights == other.weights;
 }
 
 const char* write_result_name(WriteResult result) {
@@ -464,6 +501,10 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     st.observable[0] = st.observable[1] = false;
   }
 
+  // Widened marks of the X records, per commit layer in physical order
+  const bool correlated = config.correlation && config.basis == Basis::Both;
+  std::vector<std::vector<uint8_t>> marks;
+
   const int last_basis = config.basis == Basis::X ? 0 : 1;
   for (int basis = 0; basis < 2; ++basis) {
     if (config.basis != Basis::Both && static_cast<int>(config.basis) != basis) continue;
@@ -477,13 +518,22 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     spec.build = build_;
     spec.basis = b;
     spec.weights = config.weights[basis];
+    const bool marked = correlated && b == Basis::Z;
+    int mark_count = 0;
     for (size_t l = 0; l < layers; ++l) {
       spec.defects.push_back(st.rounds[l].events[basis]);
-      if (!config.erasure) continue;
+      if (!config.erasure && !marked) continue;
+
+      // Erasure flags ORed with the marks of a commit layer, then rotated
+      const bool commit_layer = static_cast<int>(l) < commit_layers;
       DataBits image;
       for (int r = 0; r < d; ++r) {
         for (int c = 0; c < d; ++c) {
-          if (st.rounds[l].erasure[r * d + c]) image.set(geometry.array_position(b, r, c));
+          const int q = r * d + c;
+          const bool mark = marked && commit_layer && marks[l][q];
+          mark_count += mark ? 1 : 0;
+          const bool flag = config.erasure && st.rounds[l].erasure[q];
+          if (mark || flag) image.set(geometry.array_position(b, r, c));
         }
       }
       spec.erasures.push_back(image);
@@ -525,6 +575,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
       rec.flip = flip;
       rec.observable = observable;
       st.observable[basis] = observable;
+      if (correlated && b == Basis::X) marks.push_back(widen_marks(d, rec.mask));
       records_[stream].push_back(std::move(rec));
     }
 
@@ -543,6 +594,8 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     stat.epoch = st.rounds.front().epoch->number;
     stat.code_capacity = config.code_capacity;
     stat.weights = spec.weights;
+    stat.correlation = correlated;
+    stat.marks = mark_count;
     stats_.push_back(stat);
     if (on_window) on_window(stream, b, decoder);
   }

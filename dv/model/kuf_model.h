@@ -116,6 +116,13 @@ std::string check_weights(const ClassWeights& weights);
 ClassWeights weights_from_ppm(const std::array<long, kClasses>& ppm);
 uint32_t weights_word_from_ppm(const std::array<std::array<long, kClasses>, 2>& ppm);
 
+// Correlated decoding. The other qubit of a boundary pair (physical index
+// r * d + c), or -1 for a qubit in no pair.
+int boundary_partner(int distance, int qubit);
+// A mark on either qubit of a pair marks both. Marks are d * d flags in
+// physical order.
+std::vector<uint8_t> widen_marks(int distance, const std::vector<uint8_t>& marks);
+
 // Run-time configuration: the CONFIG register, the weights taken in with it
 // and the round period
 struct Config {
@@ -124,6 +131,7 @@ struct Config {
   Basis basis = Basis::Both;
   bool code_capacity = false;
   bool erasure = false;
+  bool correlation = false;
   int streams = 1;
   bool logical_output = false;
   WeightTable weights = {kUnitWeights, kUnitWeights};  // [basis][class]
@@ -137,7 +145,7 @@ struct Config {
   std::string check() const;
   bool valid() const { return check().empty(); }
   bool same_format(const Config& other) const;
-  // The seven CONFIG fields and the eight weights, without the round period
+  // The eight CONFIG fields and the eight weights, without the round period
   // and the build
   bool same_set(const Config& other) const;
 };
@@ -376,6 +384,8 @@ struct WindowStats {
   uint64_t epoch = 0;              // number of the epoch it was decoded under
   bool code_capacity = false;
   ClassWeights weights = kUnitWeights;  // class weights of its basis
+  bool correlation = false;        // decoded under a set with correlation on
+  int marks = 0;                   // Z window: marked qubit-layers after widening
 };
 
 class Model {

@@ -1,11 +1,13 @@
-// Standalone runs of the reference model: accuracy and decode-cost estimate
+// Standalone runs of the reference model: accuracy studies and decode-cost estimate
 #include <algorithm>
 #include <atomic>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <fstream>
 #include <mutex>
+#include <sstream>
 #include <random>
 #include <string>
 #include <thread>
@@ -35,6 +37,10 @@ struct Options {
   long min_failures = 100;
   long stop_at = 0;
   uint32_t weights = kWeightsReset;
+  std::string noise = "depolarizing";
+  std::array<long, 3> pauli_ppm = {0, 0, 0};
+  bool target = true;
+  std::string export_path;
 };
 
 [[noreturn]] void usage() {
@@ -44,7 +50,12 @@ struct Options {
                "                              [--seed S] [--defs FILE] [--weights WORD]\n"
                "       kuf_model_run weights [--distance D] [--shots N] [--data-ppm P]\n"
                "                             [--measurement-ppm P] [--seed S] [--threads T]\n"
-               "                             [--min-failures F] [--stop-at F]\n");
+               "                             [--min-failures F] [--stop-at F]\n"
+               "       kuf_model_run corr [--distance D] [--shots N] [--noise depolarizing|independent]\n"
+               "                          [--data-ppm P] [--noise pauli --pauli-ppm X,Y,Z]\n"
+               "                          [--measurement-ppm P] [--weights WORD] [--seed S]\n"
+               "                          [--threads T] [--min-failures F] [--stop-at F]\n"
+               "                          [--target 0|1] [--export FILE]\n");
   std::exit(2);
 }
 
@@ -83,6 +94,19 @@ Options parse(int argc, char** argv) {
       o.stop_at = std::stol(value);
     } else if (arg == "--weights") {
       o.weights = static_cast<uint32_t>(std::stoul(value, nullptr, 0));
+    } else if (arg == "--noise") {
+      o.noise = value;
+    } else if (arg == "--pauli-ppm") {
+      std::istringstream items(value);
+      std::string item;
+      for (long& ppm : o.pauli_ppm) {
+        if (!std::getline(items, item, ',')) usage();
+        ppm = std::stol(item);
+      }
+    } else if (arg == "--target") {
+      o.target = std::stoi(value) != 0;
+    } else if (arg == "--export") {
+      o.export_path = value;
     } else {
       usage();
     }
@@ -195,8 +219,7 @@ int run_weights(const Options& o) {
     Model models[2] = {Model(unweighted), Model(weighted)};
     for (long block = next_block++; block < blocks && !stop; block = next_block++) {
       Counts counts;
-      NoisyStream source(d, rates, o.seed * 1000003ULL + static_cast<uint64_t>(d) * 7919ULL +
-                                       static_cast<uint64_t>(block) * 104729ULL);
+      NoisyStream source(d, rates, block_seed(o.seed, d, block));
       const long first = block * o.block;
       const long last = std::min(o.shots, first + o.block);
       for (long shot = first; shot < last; ++shot) {
@@ -280,6 +303,192 @@ int run_weights(const Options& o) {
   const bool apart = high[1] < low[0];
   std::printf("weighted below unweighted with the intervals apart: %s\n", apart ? "met" : "NOT met");
   return enough && apart ? 0 : 1;
+}
+
+// The same shots decoded with correlation off and on, blocks seeded as in
+// the weighted run. The export holds the shots of the counted blocks and
+// their outcomes, for the harness to send some of them through the block.
+int run_corr(const Options& o) {
+  const int d = o.distance;
+  NoiseRates rates;
+  std::string noise;
+  char text[160];
+  const double measurement = static_cast<double>(o.measurement_ppm) * 1e-6;
+  if (o.noise == "depolarizing") {
+    rates = NoiseRates::depolarizing(static_cast<double>(o.data_ppm) * 1e-6, measurement);
+    std::snprintf(text, sizeof text, "depolarizing %ld ppm (X, Y and Z %.0f ppm each)", o.data_ppm,
+                  o.data_ppm / 3.0);
+  } else if (o.noise == "independent") {
+    rates = NoiseRates::phenomenological(static_cast<double>(o.data_ppm) * 1e-6, measurement);
+    std::snprintf(text, sizeof text, "independent X and Z flips of %ld ppm each", o.data_ppm);
+  } else if (o.noise == "pauli") {
+    rates = NoiseRates::pauli(o.pauli_ppm[0] * 1e-6, o.pauli_ppm[1] * 1e-6, o.pauli_ppm[2] * 1e-6,
+                              measurement);
+    std::snprintf(text, sizeof text, "Pauli X %ld, Y %ld, Z %ld ppm", o.pauli_ppm[0],
+                  o.pauli_ppm[1], o.pauli_ppm[2]);
+  } else {
+    usage();
+  }
+  noise = text;
+  Config off;
+  off.distance = d;
+  off.window = 2 * d;
+  off.basis = Basis::Both;
+  off.weights = weights_of_word(o.weights);
+  Config on = off;
+  on.correlation = true;
+  const std::string fault = on.check();
+  if (!fault.empty()) throw ModelError("corr: " + fault);
+  const long blocks = (o.shots + o.block - 1) / o.block;
+  std::printf("accuracy-corr: %s, measurement errors %ld ppm, each basis sees data flips of "
+              "%.0f ppm (Z part) and %.0f ppm (X part)\n",
+              noise.c_str(), o.measurement_ppm, rates.p[0][kClassNWSE] * 1e6,
+              rates.p[1][kClassNWSE] * 1e6);
+  std::printf("d = %d, W = %d, basis both, weights 0x%08x, up to %ld shots of %d rounds, seed %llu, "
+              "%d threads\n",
+              d, 2 * d, o.weights, o.shots, d + 1, static_cast<unsigned long long>(o.seed),
+              o.threads);
+  std::fflush(stdout);
+
+  struct Counts {
+    long fail_x[2] = {0, 0};
+    long fail_z[2] = {0, 0};
+    long fail[2] = {0, 0};
+    long both = 0;
+    long shots = 0;
+    std::string shots_text;
+  };
+  std::vector<Counts> per_block(static_cast<size_t>(blocks));
+  std::vector<uint8_t> done(static_cast<size_t>(blocks), 0);
+  long prefix = 0;
+  long prefix_failures = 0;
+  std::mutex lock;
+  std::atomic<long> next_block{0};
+  std::atomic<bool> stop{false};
+  const bool exporting = !o.export_path.empty();
+  const auto start = std::chrono::steady_clock::now();
+  auto bits = [](const std::vector<uint8_t>& flags) {
+    std::string out;
+    for (uint8_t flag : flags) out += flag ? '1' : '0';
+    return out;
+  };
+  auto worker = [&]() {
+    Model models[2] = {Model(off), Model(on)};
+    for (long block = next_block++; block < blocks && !stop; block = next_block++) {
+      Counts counts;
+      NoisyStream source(d, rates, block_seed(o.seed, d, block));
+      const long first = block * o.block;
+      const long last = std::min(o.shots, first + o.block);
+      for (long shot = first; shot < last; ++shot) {
+        source.reset();
+        uint64_t cycle = static_cast<uint64_t>(shot) * static_cast<uint64_t>(d + 1) *
+                         off.round_period;
+        if (exporting) counts.shots_text += "shot " + std::to_string(shot) + "\n";
+        for (int r = 0; r <= d; ++r) {
+          const RoundInput round = source.round(r == d, cycle);
+          for (Model& model : models) model.push_round(0, round);
+          cycle += off.round_period;
+          if (exporting) counts.shots_text += "round " + bits(round.x) + " " + bits(round.z) + "\n";
+        }
+        bool failed[2];
+        int outcome[2];
+        for (int m = 0; m < 2; ++m) {
+          Record record;
+          while (models[m].pop_record(0, record)) {
+          }
+          models[m].clear_window_stats();
+          const bool bad_x = models[m].observable(0, Basis::X) != source.logical(Basis::X);
+          const bool bad_z = models[m].observable(0, Basis::Z) != source.logical(Basis::Z);
+          counts.fail_x[m] += bad_x;
+          counts.fail_z[m] += bad_z;
+          failed[m] = bad_x || bad_z;
+          counts.fail[m] += failed[m];
+          outcome[m] = (bad_x ? 1 : 0) | (bad_z ? 2 : 0);
+        }
+        if (exporting) {
+          counts.shots_text += "failed " + std::to_string(outcome[0]) + " " +
+                               std::to_string(outcome[1]) + "\n";
+        }
+        counts.both += failed[0] && failed[1];
+        ++counts.shots;
+      }
+      std::lock_guard<std::mutex> guard(lock);
+      per_block[block] = std::move(counts);
+      done[block] = 1;
+      while (prefix < blocks && done[prefix] && !(o.stop_at > 0 && prefix_failures >= o.stop_at)) {
+        prefix_failures += per_block[prefix].fail[0];
+        ++prefix;
+      }
+      if (o.stop_at > 0 && prefix_failures >= o.stop_at) stop = true;
+    }
+  };
+  std::vector<std::thread> threads;
+  for (int t = 1; t < o.threads; ++t) threads.emplace_back(worker);
+  worker();
+  for (std::thread& thread : threads) thread.join();
+  Counts total;
+  for (long block = 0; block < prefix; ++block) {
+    const Counts& counts = per_block[block];
+    for (int m = 0; m < 2; ++m) {
+      total.fail_x[m] += counts.fail_x[m];
+      total.fail_z[m] += counts.fail_z[m];
+      total.fail[m] += counts.fail[m];
+    }
+    total.both += counts.both;
+    total.shots += counts.shots;
+  }
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  if (exporting) {
+    std::ofstream out(o.export_path);
+    out << "# kuf_model_run corr: d " << d << ", " << noise << ", measurement " << o.measurement_ppm
+        << " ppm, seed " << o.seed << ", blocks of " << o.block << "\n"
+        << "# per shot: rounds of raw X and Z stabilizers in packet order, the last one final,\n"
+        << "# then the failures without and with correlation (bit 0 X basis, bit 1 Z basis)\n";
+    for (long block = 0; block < prefix; ++block) out << per_block[block].shots_text;
+    if (!out) throw ModelError("cannot write " + o.export_path);
+    std::printf("exported %ld shots to %s\n", total.shots, o.export_path.c_str());
+  }
+
+  double low[2];
+  double high[2];
+  std::printf("%-16s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
+              "rate", "95% interval (Wilson)");
+  for (int m = 0; m < 2; ++m) {
+    wilson(total.fail[m], total.shots, low[m], high[m]);
+    std::printf("%-16s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n",
+                m ? "correlation on" : "correlation off", total.fail_x[m], total.fail_z[m],
+                total.fail[m], static_cast<double>(total.fail[m]) / static_cast<double>(total.shots),
+                low[m], high[m]);
+  }
+  std::printf("paired shots: %ld fail in both, %ld only without correlation, %ld only with it; "
+              "%ld shots, %.0f s\n",
+              total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
+              seconds);
+  if (o.stop_at > 0) {
+    std::printf("shots: blocks of %ld in order until %ld failures without correlation, at most "
+                "%ld\n",
+                o.block, o.stop_at, o.shots);
+  }
+  const bool complete = o.stop_at > 0 ? (prefix_failures >= o.stop_at || prefix == blocks)
+                                      : prefix == blocks;
+  const bool enough = complete && total.fail[0] >= o.min_failures;
+  if (!enough) {
+    std::printf("fewer than %ld failures without correlation: too few shots for the comparison\n",
+                o.min_failures);
+  }
+  const bool below = high[1] < low[0];
+  const bool above = low[1] > high[0];
+  const char* outcome = below ? "below, intervals apart"
+                              : above ? "above, intervals apart" : "intervals overlap";
+  if (o.target) {
+    std::printf("correlation on below off with the intervals apart: %s (%s)\n",
+                below ? "met" : "NOT met", outcome);
+    return enough && below ? 0 : 1;
+  }
+  std::printf("correlation on against off: %s (reported, no target)\n", outcome);
+  return enough ? 0 : 1;
 }
 
 // Decode cycles of one basis window under the weighted tile. Every phase
@@ -432,6 +641,7 @@ int main(int argc, char** argv) {
     if (o.mode == "accuracy") return run_accuracy(o);
     if (o.mode == "estimate") return run_estimate(o);
     if (o.mode == "weights") return run_weights(o);
+    if (o.mode == "corr") return run_corr(o);
   } catch (const ModelError& e) {
     std::fprintf(stderr, "model error: %s\n", e.what());
     return 1;

@@ -30,10 +30,16 @@ inline std::vector<uint8_t> raw_syndrome(const Geometry& geometry, Basis basis,
 // Error probabilities per basis and edge class. A data qubit's error that a
 // basis sees (Z errors for X, X errors for Z) has the probability of the
 // qubit's edge class in that basis, and a measurement error that of TIME.
+// In Pauli mode one draw per qubit gives X, Y or Z, where a Y flips the
+// qubit in both bases, and p holds the flip probabilities that follow.
 struct NoiseRates {
   std::array<std::array<double, kClasses>, 2> p{};  // [basis][class]
   bool erasure = false;
   double erase = 0.0;  // erasure probability per qubit and noisy round
+  bool pauli_mode = false;
+  double px = 0.0;
+  double py = 0.0;
+  double pz = 0.0;
 
   static NoiseRates uniform(double probability) {
     return phenomenological(probability, probability);
@@ -41,6 +47,19 @@ struct NoiseRates {
   static NoiseRates phenomenological(double data, double measurement) {
     NoiseRates rates;
     for (auto& basis : rates.p) basis = {data, data, measurement, data};
+    return rates;
+  }
+  static NoiseRates depolarizing(double p, double measurement) {
+    return pauli(p / 3, p / 3, p / 3, measurement);
+  }
+  static NoiseRates pauli(double px, double py, double pz, double measurement) {
+    NoiseRates rates;
+    rates.pauli_mode = true;
+    rates.px = px;
+    rates.py = py;
+    rates.pz = pz;
+    rates.p[0] = {py + pz, py + pz, measurement, py + pz};
+    rates.p[1] = {px + py, px + py, measurement, px + py};
     return rates;
   }
   static NoiseRates from_ppm(const std::array<std::array<long, kClasses>, 2>& ppm) {
@@ -53,15 +72,20 @@ struct NoiseRates {
 };
 
 // Noise source for one stream. Each noisy round flips every data qubit's Z
-// and X error, then draws erasures (an erased qubit takes a random Pauli),
-// then flips the X and then the Z measurements. The final round is perfect.
-// With uniform rates and erasure off the draws are those of release 1.0.
+// and X error (in Pauli mode, one draw per qubit for both), then draws
+// erasures (an erased qubit takes a random Pauli), then flips the X and then
+// the Z measurements. The final round is perfect. With uniform rates and
+// erasure off the draws are those of release 1.0.
 class NoisyStream {
  public:
   NoisyStream(int distance, double p, uint64_t seed)
       : NoisyStream(distance, NoiseRates::uniform(p), seed) {}
   NoisyStream(int distance, const NoiseRates& rates, uint64_t seed)
       : geometry_(distance), d_(distance), rates_(rates), rng_(seed) {
+    if (rates_.pauli_mode && (rates_.px < 0 || rates_.py < 0 || rates_.pz < 0 ||
+                              rates_.px + rates_.py + rates_.pz > 1)) {
+      throw ModelError("noise: Pauli probabilities must be 0 or more and add up to 1 at most");
+    }
     for (int b = 0; b < 2; ++b) {
       const Basis basis = b == 0 ? Basis::X : Basis::Z;
       qubit_rate_[b].resize(d_ * d_);
@@ -80,7 +104,15 @@ class NoisyStream {
   // errors_[0] are Z errors (X graph), errors_[1] X errors (Z graph)
   RoundInput round(bool final, uint64_t cycle = 0) {
     RoundInput in;
-    if (!final) {
+    if (!final && rates_.pauli_mode) {
+      const double x_or_y = rates_.px + rates_.py;
+      const double any = x_or_y + rates_.pz;
+      for (int q = 0; q < d_ * d_; ++q) {
+        const double u = unit_(rng_);
+        errors_[1][q] ^= u < x_or_y;
+        errors_[0][q] ^= u >= rates_.px && u < any;
+      }
+    } else if (!final) {
       for (int b = 0; b < 2; ++b) {
         for (int q = 0; q < d_ * d_; ++q) errors_[b][q] ^= unit_(rng_) < qubit_rate_[b][q];
       }
@@ -129,6 +161,12 @@ class NoisyStream {
   std::uniform_real_distribution<double> unit_{0.0, 1.0};
   std::vector<uint8_t> errors_[2];
 };
+
+// Seed of a block of accuracy shots, the same in the model's runs and the harness
+inline uint64_t block_seed(uint64_t seed, int distance, long block) {
+  return seed * 1000003ULL + static_cast<uint64_t>(distance) * 7919ULL +
+         static_cast<uint64_t>(block) * 104729ULL;
+}
 
 }  // namespace kuf
 

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <array>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -1582,6 +1583,707 @@ void test_definitions_file() {
               sizeof mirrors / sizeof mirrors[0]);
 }
 
+// Correlated decoding
+
+// A data error of a noisy round: qubit (r, c) and 'X', 'Y' or 'Z'
+struct DataError {
+  int round;
+  int r;
+  int c;
+  char pauli;
+};
+
+// A window as the model decoded it
+struct Captured {
+  Basis basis;
+  uint32_t first_seq;
+  WindowSpec spec;
+  WindowResult result;
+  std::vector<PeelEdge> edges;
+  std::vector<uint32_t> load;  // words after LOAD
+};
+
+struct DirectedRun {
+  std::vector<Record> records;
+  std::vector<Captured> windows;
+  std::vector<WindowStats> stats;
+  bool failed[2] = {false, false};  // X basis, Z basis
+
+  const Captured* window(Basis basis, uint32_t first_seq) const {
+    for (const Captured& w : windows) {
+      if (w.basis == basis && w.first_seq == first_seq) return &w;
+    }
+    return nullptr;
+  }
+  std::vector<int> mask(Basis basis, uint32_t seq) const {
+    std::vector<int> out;
+    for (const Record& rec : records) {
+      if (rec.basis != basis || rec.seq != seq) continue;
+      for (size_t q = 0; q < rec.mask.size(); ++q) {
+        if (rec.mask[q]) out.push_back(static_cast<int>(q));
+      }
+    }
+    return out;
+  }
+};
+
+// One run on stream 0 with stagger 0: rounds - 1 noisy rounds and a final
+// perfect one. Erasure flags are (round, qubit) pairs and change no error.
+DirectedRun run_directed(const Config& config, int rounds, const std::vector<DataError>& errors,
+                         const std::vector<std::pair<int, int>>& flags = {}) {
+  const int d = config.distance;
+  const Geometry geometry(d);
+  Model model(config);
+  model.force_stagger(0, 0);
+  DirectedRun run;
+  model.on_window = [&](int, Basis basis, const WindowDecoder& decoder) {
+    Captured w;
+    w.basis = basis;
+    w.first_seq = model.window_stats().back().first_seq;
+    w.spec = decoder.spec();
+    w.result = decoder.result();
+    w.edges = decoder.edges();
+    w.load = decoder.phases().at(0).words;
+    run.windows.push_back(std::move(w));
+  };
+  std::vector<uint8_t> x_errors(d * d, 0);
+  std::vector<uint8_t> z_errors(d * d, 0);
+  for (int round = 0; round < rounds; ++round) {
+    const bool final = round == rounds - 1;
+    for (const DataError& e : errors) {
+      if (e.round != round) continue;
+      if (final) throw ModelError("run_directed: an error in the perfect round");
+      const int q = e.r * d + e.c;
+      if (e.pauli == 'X' || e.pauli == 'Y') x_errors[q] ^= 1;
+      if (e.pauli == 'Z' || e.pauli == 'Y') z_errors[q] ^= 1;
+    }
+    RoundInput in;
+    in.x = raw_syndrome(geometry, Basis::X, z_errors);
+    in.z = raw_syndrome(geometry, Basis::Z, x_errors);
+    if (config.erasure) {
+      in.erasure.assign(d * d, 0);
+      for (const auto& flag : flags) {
+        if (flag.first == round) in.erasure[flag.second] = 1;
+      }
+    }
+    in.final = final;
+    in.cycle = static_cast<uint64_t>(round) * config.round_period;
+    model.push_round(0, in);
+  }
+  Record rec;
+  while (model.pop_record(0, rec)) run.records.push_back(rec);
+  run.stats = model.window_stats();
+  bool truth[2] = {false, false};
+  for (int i = 0; i < d; ++i) {
+    truth[0] ^= z_errors[i * d] != 0;
+    truth[1] ^= x_errors[i] != 0;
+  }
+  run.failed[0] = model.observable(0, Basis::X) != truth[0];
+  run.failed[1] = model.observable(0, Basis::Z) != truth[1];
+  return run;
+}
+
+Config correlated_set(int distance, int window, bool correlation) {
+  Config config = set_of(distance, window, Basis::Both, 1);
+  config.correlation = correlation;
+  return config;
+}
+
+// Array image of physical qubits in a basis
+DataBits image_of(int distance, Basis basis, const std::vector<int>& qubits) {
+  const Geometry geometry(distance);
+  DataBits image;
+  for (int q : qubits) image.set(geometry.array_position(basis, q / distance, q % distance));
+  return image;
+}
+
+std::string qubits_text(int distance, const std::vector<int>& qubits) {
+  std::string text;
+  for (int q : qubits) {
+    text += "(" + std::to_string(q / distance) + "," + std::to_string(q % distance) + ") ";
+  }
+  return text.empty() ? "none" : text;
+}
+
+// Pairs as the geometry gives them: the two boundary qubits of an X vertex,
+// as physical indices
+std::vector<std::pair<int, int>> geometry_pairs(int d) {
+  const Geometry geometry(d);
+  std::vector<std::pair<int, int>> pairs;
+  for (int i = 0; i < geometry.code_tiles(); ++i) {
+    const int t = geometry.tile_of_index(i);
+    std::vector<int> qubits;
+    for (int port = 0; port < kLinks; ++port) {
+      if (geometry.role(t, port) != kRoleBoundary) continue;
+      const int p = geometry.data_position(t, port);
+      qubits.push_back((p / kDataCols) * d + p % kDataCols);
+    }
+    if (qubits.size() == 2) pairs.push_back({std::min(qubits[0], qubits[1]),
+                                             std::max(qubits[0], qubits[1])});
+  }
+  std::sort(pairs.begin(), pairs.end());
+  return pairs;
+}
+
+void test_correlation_config() {
+  Config config = correlated_set(5, 10, true);
+  CHECK(config.valid(), "correlation with basis both: %s", config.check().c_str());
+  for (Basis basis : {Basis::X, Basis::Z}) {
+    Config single = config;
+    single.basis = basis;
+    CHECK(single.check() == "correlation needs basis both", "basis %d with correlation: '%s'",
+          static_cast<int>(basis), single.check().c_str());
+    single.correlation = false;
+    CHECK(single.valid(), "basis %d without correlation", static_cast<int>(basis));
+  }
+  const Config plain = correlated_set(5, 10, false);
+  CHECK(!config.same_set(plain) && config.same_format(plain), "correlation is a set field only");
+  CHECK(Config().correlation == false && Config::reset_for(BuildSize{5, 10}).correlation == false,
+        "reset value 0");
+  CHECK(KUF_CFG_CORR == (1u << 22), "CORR is bit 22 in the software header");
+
+  // Refused with one basis, in place at the next packet with both
+  Model model(plain);
+  model.push_round(0, zero_round(5, false, false));
+  Config refused = config;
+  refused.basis = Basis::X;
+  CHECK(model.write_config(refused) == WriteResult::BadConfig && !model.pending() &&
+            model.written().same_set(plain),
+        "correlation with basis X refused, nothing changes");
+  CHECK(model.needs_epoch(config), "a correlation change needs an epoch");
+  CHECK(model.write_config(config) == WriteResult::Accepted && model.pending() &&
+            !model.format_pending(),
+        "correlation on is pending in place");
+  const EpochRef opened = model.begin_packet();
+  CHECK(opened->number == 1 && opened->config.correlation && model.config().correlation,
+        "the next packet opens the correlated epoch");
+  model.push_round(0, zero_round(5, false, false), opened);
+  CHECK(model.write_config(plain) == WriteResult::Accepted && model.pending(),
+        "correlation off again is a new set");
+  std::printf("correlation set: refusals, same_set, epoch at the next packet\n");
+}
+
+void test_widening() {
+  int pairs_checked = 0;
+  for (int d : {3, 5, 9, 17}) {
+    // Left pairs on X plaquettes (i, 1), i odd, right pairs on (i, d - 1), i even
+    std::vector<std::pair<int, int>> rule;
+    for (int i = 1; i <= d - 2; i += 2) rule.push_back({(i - 1) * d, i * d});
+    for (int i = 2; i <= d - 1; i += 2) rule.push_back({(i - 1) * d + d - 1, i * d + d - 1});
+    std::sort(rule.begin(), rule.end());
+    CHECK(rule == geometry_pairs(d) && static_cast<int>(rule.size()) == d - 1,
+          "d=%d: the rule's %zu pairs against the geometry's", d, rule.size());
+
+    std::vector<int> partner(d * d, -1);
+    for (const auto& pair : rule) {
+      partner[pair.first] = pair.second;
+      partner[pair.second] = pair.first;
+    }
+    for (int q = 0; q < d * d; ++q) {
+      CHECK(boundary_partner(d, q) == partner[q], "d=%d qubit %d partner %d, expected %d", d, q,
+            boundary_partner(d, q), partner[q]);
+      std::vector<uint8_t> marks(d * d, 0);
+      marks[q] = 1;
+      std::vector<uint8_t> expected = marks;
+      if (partner[q] >= 0) expected[partner[q]] = 1;
+      CHECK(widen_marks(d, marks) == expected, "d=%d mark on %d", d, q);
+      pairs_checked += partner[q] >= 0;
+    }
+    CHECK(partner[(d - 1) * d] < 0 && partner[d - 1] < 0, "d=%d corners unpaired", d);
+
+    // Both of a pair, and every qubit, stay as they are
+    std::vector<uint8_t> all(d * d, 1);
+    CHECK(widen_marks(d, all) == all, "d=%d every qubit marked", d);
+    std::vector<uint8_t> none(d * d, 0);
+    CHECK(widen_marks(d, none) == none, "d=%d no mark", d);
+  }
+  const std::vector<std::pair<int, int>> d3 = {{0, 3}, {5, 8}};
+  CHECK(geometry_pairs(3) == d3, "d=3 pairs {(0,0),(1,0)} and {(1,2),(2,2)}");
+  const std::vector<std::pair<int, int>> d5 = {{0, 5}, {9, 14}, {10, 15}, {19, 24}};
+  CHECK(geometry_pairs(5) == d5, "d=5 pairs");
+  CHECK(refuses([] { widen_marks(3, std::vector<uint8_t>(8, 0)); }), "short marks taken");
+  std::printf("widening: d = 3, 5, 9, 17, %d paired marks, corners unpaired\n", pairs_checked);
+}
+
+// d = 3, W = 6, rounds 0 to 9: windows 0-5 (commit 0-2), 3-8 (commit 3-5),
+// 6-9 (final)
+void test_correlation_review() {
+  const int d = 3;
+  const int q00 = 0;
+  const int q10 = 3;
+
+  // One Y on (1, 0) in a commit layer
+  {
+    const DirectedRun run = run_directed(correlated_set(3, 6, true), 10, {{1, 1, 0, 'Y'}});
+    CHECK(run.mask(Basis::X, 1) == std::vector<int>{q00}, "X record of round 1: %s",
+          qubits_text(d, run.mask(Basis::X, 1)).c_str());
+    const Captured* z = run.window(Basis::Z, 0);
+    CHECK(z && z->spec.erasures.size() == 6, "Z window 0 has an erasure image");
+    if (z && z->spec.erasures.size() == 6) {
+      for (int l = 0; l < 6; ++l) {
+        const DataBits want = l == 1 ? image_of(d, Basis::Z, {q00, q10}) : DataBits();
+        CHECK(z->spec.erasures[l] == want, "Z image of layer %d", l);
+      }
+    }
+    CHECK(run.mask(Basis::Z, 1) == std::vector<int>{q10}, "Z record of round 1: %s",
+          qubits_text(d, run.mask(Basis::Z, 1)).c_str());
+    CHECK(!run.failed[0] && !run.failed[1], "Y(1,0): logical error X %d Z %d", run.failed[0],
+          run.failed[1]);
+    int marks = -1;
+    for (const WindowStats& s : run.stats) {
+      if (s.basis == Basis::Z && s.first_seq == 0) marks = s.correlation ? s.marks : -2;
+    }
+    CHECK(marks == 2, "Z window 0 counts %d marks", marks);
+
+    // The same Z window with the unwidened mark joins the wrong vertex to
+    // the boundary and leaves a logical X
+    if (z) {
+      WindowSpec narrow = z->spec;
+      narrow.erasures.assign(6, DataBits());
+      narrow.erasures[1] = image_of(d, Basis::Z, {q00});
+      WindowDecoder decoder(narrow);
+      decoder.run();
+      const Geometry geometry(d);
+      std::vector<int> corrected;
+      for (int a = 0; a < d; ++a) {
+        for (int b = 0; b < d; ++b) {
+          if (decoder.result().masks[1][a * kDataCols + b]) {
+            corrected.push_back(geometry.physical_index(Basis::Z, a, b));
+          }
+        }
+      }
+      std::sort(corrected.begin(), corrected.end());
+      // (2,1) is port NE of the vertex, before (2,0) on port SE
+      CHECK(corrected == (std::vector<int>{q00, 7}),
+            "the mark on (0,0) alone corrects %s, expected (0,0) (2,1), a logical X",
+            qubits_text(d, corrected).c_str());
+    }
+  }
+
+  // A Y on each boundary qubit of each boundary vertex, both sides
+  int boundary_cases = 0;
+  for (int distance : {3, 5}) {
+    const int rounds = 3 * distance + 1;
+    for (int r = 0; r < distance; ++r) {
+      for (int c : {0, distance - 1}) {
+        const int q = r * distance + c;
+        const DirectedRun run =
+            run_directed(correlated_set(distance, 2 * distance, true), rounds, {{1, r, c, 'Y'}});
+        const std::vector<int> x_mask = run.mask(Basis::X, 1);
+        const int partner = boundary_partner(distance, q);
+        CHECK(x_mask.size() == 1 && (x_mask[0] == q || x_mask[0] == partner),
+              "d=%d Y(%d,%d): X record %s", distance, r, c, qubits_text(distance, x_mask).c_str());
+        const Captured* z = run.window(Basis::Z, 0);
+        CHECK(z && z->spec.erasures.size() > 1 &&
+                  z->spec.erasures[1][Geometry(distance).array_position(Basis::Z, r, c)],
+              "d=%d Y(%d,%d): the qubit itself is marked", distance, r, c);
+        CHECK(!run.failed[0] && !run.failed[1], "d=%d Y(%d,%d): logical error X %d Z %d",
+              distance, r, c, run.failed[0], run.failed[1]);
+        ++boundary_cases;
+      }
+    }
+  }
+
+  // A buffer-region Y (round 4, layer 4 of window 0) with and without an
+  // unrelated boundary cluster in the commit region (Z on (1,2) in round 1)
+  {
+    const DirectedRun with =
+        run_directed(correlated_set(3, 6, true), 10, {{4, 1, 0, 'Y'}, {1, 1, 2, 'Z'}});
+    const DirectedRun without = run_directed(correlated_set(3, 6, true), 10, {{4, 1, 0, 'Y'}});
+    const Captured* x_with = with.window(Basis::X, 0);
+    const Captured* x_without = without.window(Basis::X, 0);
+    const Captured* z_with = with.window(Basis::Z, 0);
+    const Captured* z_without = without.window(Basis::Z, 0);
+    CHECK(x_with && x_without && z_with && z_without, "window 0 decoded in both bases");
+    if (x_with && x_without && z_with && z_without) {
+      bool buffer_edge = false;
+      for (const PeelEdge& e : x_with->edges) buffer_edge |= e.layer >= 3;
+      CHECK(buffer_edge, "the boundary cluster's peel reaches the buffer-region Y");
+      CHECK(x_without->edges.empty(), "without the cluster nothing is peeled");
+      CHECK(with.mask(Basis::X, 1) == std::vector<int>{5}, "X record of round 1: %s",
+            qubits_text(d, with.mask(Basis::X, 1)).c_str());
+      CHECK(z_with->spec.erasures.size() == 6 && z_without->spec.erasures.size() == 6,
+            "Z images of six layers");
+      for (size_t l = 0; l < z_with->spec.erasures.size() && l < 6; ++l) {
+        const DataBits want = l == 1 ? image_of(d, Basis::Z, {5, 8}) : DataBits();
+        CHECK(z_with->spec.erasures[l] == want, "with the cluster: Z image of layer %zu", l);
+        CHECK(z_without->spec.erasures[l].none(), "without the cluster: Z image of layer %zu", l);
+      }
+      CHECK(z_with->spec.defects == z_without->spec.defects &&
+                z_with->edges == z_without->edges &&
+                z_with->result.masks == z_without->result.masks &&
+                z_with->result.writeback == z_without->result.writeback &&
+                z_with->result.growth_steps == z_without->result.growth_steps &&
+                z_with->result.clusters == z_without->result.clusters,
+            "the Z decode of window 0 is the same with and without the cluster");
+      const size_t buffer_words = static_cast<size_t>(3 * kTiles);
+      CHECK(std::equal(z_with->load.begin() + buffer_words, z_with->load.end(),
+                       z_without->load.begin() + buffer_words),
+            "buffer layers load the same words");
+    }
+
+    // Window 1 commits round 4 and marks it
+    for (const DirectedRun* run : {&with, &without}) {
+      const Captured* z = run->window(Basis::Z, 3);
+      CHECK(z && z->spec.erasures.size() > 1 &&
+                z->spec.erasures[1] == image_of(d, Basis::Z, {q00, q10}),
+            "window 1 marks the committed Y");
+      CHECK(!run->failed[0] && !run->failed[1], "buffer-region Y: logical error X %d Z %d",
+            run->failed[0], run->failed[1]);
+    }
+  }
+
+  // Z(0,0) with X(1,0) and no Y: the mark happens to cover the X error
+  {
+    const DirectedRun on =
+        run_directed(correlated_set(3, 6, true), 10, {{1, 0, 0, 'Z'}, {1, 1, 0, 'X'}});
+    const DirectedRun off =
+        run_directed(correlated_set(3, 6, false), 10, {{1, 0, 0, 'Z'}, {1, 1, 0, 'X'}});
+    const Captured* z = on.window(Basis::Z, 0);
+    CHECK(on.mask(Basis::X, 1) == std::vector<int>{q00} &&
+              z && z->spec.erasures.size() == 6 &&
+              z->spec.erasures[1] == image_of(d, Basis::Z, {q00, q10}),
+          "Z(0,0) X(1,0): X record (0,0), marks (0,0) and (1,0)");
+    CHECK(on.mask(Basis::Z, 1) == std::vector<int>{q10} &&
+              off.mask(Basis::Z, 1) == std::vector<int>{q10},
+          "Z(0,0) X(1,0): Z record %s with correlation, %s without",
+          qubits_text(d, on.mask(Basis::Z, 1)).c_str(),
+          qubits_text(d, off.mask(Basis::Z, 1)).c_str());
+    CHECK(!on.failed[0] && !on.failed[1] && !off.failed[0] && !off.failed[1],
+          "Z(0,0) X(1,0): no logical error either way");
+  }
+
+  // Z(0,0) with X(2,0): the unbacked mark leads the Z decode along column 0
+  {
+    const DirectedRun on =
+        run_directed(correlated_set(3, 6, true), 10, {{1, 0, 0, 'Z'}, {1, 2, 0, 'X'}});
+    const DirectedRun off =
+        run_directed(correlated_set(3, 6, false), 10, {{1, 0, 0, 'Z'}, {1, 2, 0, 'X'}});
+    CHECK(on.mask(Basis::Z, 1) == (std::vector<int>{q00, q10}),
+          "Z(0,0) X(2,0): Z record with correlation %s",
+          qubits_text(d, on.mask(Basis::Z, 1)).c_str());
+    CHECK(on.failed[1] && !on.failed[0], "Z(0,0) X(2,0): logical X with correlation");
+    CHECK(!off.failed[0] && !off.failed[1], "Z(0,0) X(2,0): no logical error without, Z record %s",
+          qubits_text(d, off.mask(Basis::Z, 1)).c_str());
+  }
+  std::printf("correlation review: Y(1,0) at d = 3, %d boundary Y cases, buffer-region Y, "
+              "Z(0,0) with X(1,0) and X(2,0)\n",
+              boundary_cases);
+}
+
+// Marks ORed with erasure flags, marks on erased qubits, unequal weights
+void test_correlation_erasure_weights() {
+  const int d = 3;
+
+  // Flags in the commit and buffer regions, one of them on a marked qubit
+  {
+    Config config = correlated_set(3, 6, true);
+    config.erasure = true;
+    const DirectedRun run =
+        run_directed(config, 10, {{1, 1, 0, 'Y'}}, {{1, 0}, {1, 4}, {4, 8}, {2, 2}});
+    const Captured* x = run.window(Basis::X, 0);
+    const Captured* z = run.window(Basis::Z, 0);
+    CHECK(run.mask(Basis::X, 1) == std::vector<int>{0}, "X record %s",
+          qubits_text(d, run.mask(Basis::X, 1)).c_str());
+    CHECK(x && x->spec.erasures.size() == 6 && x->spec.erasures[1] == image_of(d, Basis::X, {0, 4}),
+          "the X decode sees the flags alone");
+    CHECK(z && z->spec.erasures.size() == 6, "Z image");
+    if (z && z->spec.erasures.size() == 6) {
+      CHECK(z->spec.erasures[1] == image_of(d, Basis::Z, {0, 3, 4}), "layer 1: marks OR flags");
+      CHECK(z->spec.erasures[2] == image_of(d, Basis::Z, {2}), "layer 2: a flag alone");
+      CHECK(z->spec.erasures[4] == image_of(d, Basis::Z, {8}), "layer 4: buffer flag, no mark");
+    }
+    CHECK(!run.failed[0] && !run.failed[1], "erased and marked: logical error X %d Z %d",
+          run.failed[0], run.failed[1]);
+  }
+
+  // Marked edges are full after LOAD whatever their class weight
+  {
+    Config config = correlated_set(3, 6, true);
+    config.weights[1] = {7, 1, 7, 7};  // Z: NWSE 7, NESW 1, TIME 7, BOUNDARY 7
+    const DirectedRun run = run_directed(config, 10, {{1, 1, 0, 'Y'}});
+    const Captured* z = run.window(Basis::Z, 0);
+    CHECK(z != nullptr, "Z window 0");
+    if (z) {
+      const Geometry geometry(d);
+      const DataBits marked = image_of(d, Basis::Z, {0, 3});
+      int full_ports = 0;
+      for (int i = 0; i < geometry.code_tiles(); ++i) {
+        const int t = geometry.tile_of_index(i);
+        const uint32_t word = z->load[1 * kTiles + t];
+        for (int port = 0; port < kLinks; ++port) {
+          if (geometry.role(t, port) == kRoleOff) continue;
+          const bool want = marked[geometry.data_position(t, port)];
+          CHECK(((full_of(word) >> port) & 1) == (want ? 1u : 0u), "layer 1 tile %d port %d: %s",
+                t, port, word_to_string(word).c_str());
+          full_ports += want;
+        }
+      }
+      CHECK(full_ports == 3, "three ends of marked edges full after LOAD, %d", full_ports);
+      CHECK(z->spec.weights == config.weights[1], "Z weights of the set");
+    }
+    CHECK(run.mask(Basis::Z, 1) == std::vector<int>{3} && !run.failed[0] && !run.failed[1],
+          "unequal weights: Z record %s, logical error X %d Z %d",
+          qubits_text(d, run.mask(Basis::Z, 1)).c_str(), run.failed[0], run.failed[1]);
+  }
+  std::printf("correlation with erasure and weights: OR with flags, full at LOAD\n");
+}
+
+// Random runs decoded with correlation off and on: the X side is the same,
+// and every Z image is the rule applied to the X window's own masks
+void test_correlation_random() {
+  std::mt19937_64 rng(0x636f7272);
+  int runs = 0;
+  int windows = 0;
+  long marks = 0;
+  for (int distance : {3, 5, 7, 9}) {
+    const Geometry geometry(distance);
+    const std::vector<std::pair<int, int>> pairs = geometry_pairs(distance);
+    std::vector<int> partner(distance * distance, -1);
+    for (const auto& pair : pairs) {
+      partner[pair.first] = pair.second;
+      partner[pair.second] = pair.first;
+    }
+    for (int i = 0; i < 16; ++i) {
+      Config config = correlated_set(distance, 2 + 2 * static_cast<int>(rng() % (distance + 2)),
+                                     false);
+      config.erasure = i % 2;
+      config.code_capacity = (i / 2) % 4 == 3;
+      config.logical_output = (i / 4) % 2;
+      for (auto& basis : config.weights) {
+        for (int& w : basis) w = 1 + static_cast<int>(rng() % 7);
+      }
+      Config correlated = config;
+      correlated.correlation = true;
+      Model models[2] = {Model(config), Model(correlated)};
+      std::vector<Captured> seen[2];
+      for (int m = 0; m < 2; ++m) {
+        models[m].on_window = [&seen, m](int, Basis basis, const WindowDecoder& decoder) {
+          Captured w;
+          w.basis = basis;
+          w.first_seq = 0;
+          w.spec = decoder.spec();
+          w.result = decoder.result();
+          w.edges = decoder.edges();
+          seen[m].push_back(std::move(w));
+        };
+      }
+      NoiseRates rates = NoiseRates::depolarizing(0.03 + 0.05 * (i % 3), 0.02);
+      rates.erasure = config.erasure;
+      rates.erase = 0.05;
+      NoisyStream source(distance, rates, rng());
+      uint64_t cycle = 0;
+      for (int shot = 0; shot < 3; ++shot) {
+        source.reset();
+        const int rounds = 1 + static_cast<int>(rng() % (3 * distance));
+        for (int r = 0; r <= rounds; ++r) {
+          const RoundInput in = source.round(r == rounds, cycle);
+          for (Model& model : models) model.push_round(0, in);
+          cycle += config.round_period;
+        }
+      }
+      ++runs;
+
+      // X records, frames and windows the same
+      std::vector<Record> records[2];
+      for (int m = 0; m < 2; ++m) {
+        Record rec;
+        while (models[m].pop_record(0, rec)) records[m].push_back(rec);
+      }
+      CHECK(records[0].size() == records[1].size(), "d=%d run %d: record counts", distance, i);
+      for (size_t k = 0; k < records[0].size() && k < records[1].size(); ++k) {
+        const Record& a = records[0][k];
+        const Record& b = records[1][k];
+        CHECK(a.basis == b.basis && a.seq == b.seq, "d=%d run %d: record order", distance, i);
+        if (a.basis != Basis::X) continue;
+        CHECK(a.mask == b.mask && a.flip == b.flip && a.observable == b.observable,
+              "d=%d run %d: X record of round %u differs", distance, i, a.seq);
+      }
+      CHECK(models[0].frame(0, Basis::Z) == models[1].frame(0, Basis::Z) &&
+                models[0].observable(0, Basis::X) == models[1].observable(0, Basis::X),
+            "d=%d run %d: Z frame and X observable", distance, i);
+      CHECK(seen[0].size() == seen[1].size() && seen[1].size() % 2 == 0,
+            "d=%d run %d: window counts", distance, i);
+      for (size_t k = 0; k + 1 < seen[1].size() && k + 1 < seen[0].size(); k += 2) {
+        const Captured& x_off = seen[0][k];
+        const Captured& x = seen[1][k];
+        const Captured& z_off = seen[0][k + 1];
+        const Captured& z = seen[1][k + 1];
+        CHECK(x.basis == Basis::X && z.basis == Basis::Z, "X window first");
+        CHECK(x.spec.defects == x_off.spec.defects && x.spec.erasures == x_off.spec.erasures &&
+                  x.edges == x_off.edges && x.result.masks == x_off.result.masks &&
+                  x.result.writeback == x_off.result.writeback &&
+                  x.result.growth_steps == x_off.result.growth_steps,
+              "d=%d run %d window %zu: the X decode differs", distance, i, k / 2);
+
+        // The rule from the X window: masks of its commit layers, widened,
+        // ORed with the flags (which the X image holds), rotated
+        const int layers = z.spec.layers;
+        std::vector<DataBits> want(layers);
+        std::vector<DataBits> want_off(layers);
+        for (int l = 0; l < layers; ++l) {
+          for (int r = 0; r < distance; ++r) {
+            for (int c = 0; c < distance; ++c) {
+              const int position = r * kDataCols + c;
+              const bool flag = !x.spec.erasures.empty() && x.spec.erasures[l][position];
+              bool mark = false;
+              if (l < z.spec.commit_layers) {
+                mark = x.result.masks[l][position];
+                const int other = partner[r * distance + c];
+                if (other >= 0) {
+                  mark |= x.result.masks[l][(other / distance) * kDataCols + other % distance];
+                }
+              }
+              marks += mark;
+              const int rotated = geometry.array_position(Basis::Z, r, c);
+              if (flag || mark) want[l].set(rotated);
+              if (flag) want_off[l].set(rotated);
+            }
+          }
+        }
+        CHECK(z.spec.erasures == want, "d=%d run %d window %zu: Z image off the rule", distance,
+              i, k / 2);
+        const std::vector<DataBits> off_image = config.erasure ? want_off : std::vector<DataBits>();
+        CHECK(z_off.spec.erasures == off_image, "d=%d run %d window %zu: Z image without "
+              "correlation", distance, i, k / 2);
+        ++windows;
+      }
+      for (const WindowStats& stat : models[1].window_stats()) {
+        CHECK(stat.correlation && (stat.basis == Basis::Z || stat.marks == 0),
+              "window statistics of the correlated set");
+      }
+      for (const WindowStats& stat : models[0].window_stats()) {
+        CHECK(!stat.correlation && stat.marks == 0, "window statistics without correlation");
+      }
+    }
+  }
+  CHECK(marks > 100, "the random runs marked only %ld qubit-layers", marks);
+  std::printf("correlation random: %d runs, %d windows against the rule, %ld marks, X side "
+              "unchanged\n",
+              runs, windows, marks);
+}
+
+void test_pauli_noise() {
+  // Pure X, Y and Z
+  const struct {
+    char pauli;
+    NoiseRates rates;
+  } pure[] = {{'X', NoiseRates::pauli(1, 0, 0, 0)},
+              {'Y', NoiseRates::pauli(0, 1, 0, 0)},
+              {'Z', NoiseRates::pauli(0, 0, 1, 0)}};
+  for (const auto& item : pure) {
+    NoisyStream source(5, item.rates, 9);
+    for (int round = 1; round <= 2; ++round) {
+      const RoundInput in = source.round(false);
+      const bool x = item.pauli != 'Z';
+      const bool z = item.pauli != 'X';
+      const uint8_t x_want = x && round % 2 ? 1 : 0;
+      const uint8_t z_want = z && round % 2 ? 1 : 0;
+      CHECK(source.x_errors() == std::vector<uint8_t>(25, x_want) &&
+                source.z_errors() == std::vector<uint8_t>(25, z_want),
+            "pure %c, round %d", item.pauli, round);
+      CHECK(in.x == raw_syndrome(Geometry(5), Basis::X, source.z_errors()) &&
+                in.z == raw_syndrome(Geometry(5), Basis::Z, source.x_errors()),
+            "pure %c: no measurement error", item.pauli);
+    }
+  }
+
+  // Rates each basis sees
+  const NoiseRates depolarizing = NoiseRates::depolarizing(0.015, 0.01);
+  CHECK(depolarizing.pauli_mode && std::abs(depolarizing.px - 0.005) < 1e-12 &&
+            std::abs(depolarizing.py - 0.005) < 1e-12 && std::abs(depolarizing.pz - 0.005) < 1e-12,
+        "depolarizing 1.5%% is 0.5%% of each Pauli");
+  for (int b = 0; b < 2; ++b) {
+    for (int c = 0; c < kClasses; ++c) {
+      CHECK(std::abs(depolarizing.p[b][c] - 0.01) < 1e-12, "basis %d class %d rate", b, c);
+    }
+  }
+  const NoiseRates skewed = NoiseRates::pauli(0.1, 0.2, 0.3, 0.04);
+  CHECK(std::abs(skewed.p[0][kClassNWSE] - 0.5) < 1e-12 &&
+            std::abs(skewed.p[1][kClassBoundary] - 0.3) < 1e-12 &&
+            std::abs(skewed.p[0][kClassTime] - 0.04) < 1e-12,
+        "Z-part rate py + pz, X-part rate px + py");
+  CHECK(refuses([] { NoisyStream(3, NoiseRates::pauli(0.5, 0.4, 0.2, 0), 1); }) &&
+            refuses([] { NoisyStream(3, NoiseRates::pauli(-0.1, 0, 0, 0), 1); }),
+        "Pauli rates past 1 or below 0 taken");
+
+  // Frequencies of one draw from a clean state
+  {
+    long counts[4] = {0, 0, 0, 0};  // none, X, Y, Z
+    const int d = 9;
+    const int streams = 400;
+    for (int s = 0; s < streams; ++s) {
+      NoisyStream source(d, NoiseRates::depolarizing(0.6, 0), 1000 + s);
+      source.round(false);
+      for (int q = 0; q < d * d; ++q) {
+        const int x = source.x_errors()[q];
+        const int z = source.z_errors()[q];
+        ++counts[x && z ? 2 : x ? 1 : z ? 3 : 0];
+      }
+    }
+    const double n = static_cast<double>(streams * d * d);
+    const double sigma = std::sqrt(n * 0.2 * 0.8);
+    for (int k = 0; k < 4; ++k) {
+      const double want = k == 0 ? 0.4 * n : 0.2 * n;
+      const double spread = k == 0 ? std::sqrt(n * 0.4 * 0.6) : sigma;
+      CHECK(std::abs(static_cast<double>(counts[k]) - want) < 5 * spread,
+            "depolarizing 0.6: outcome %d drawn %ld times, expected %.0f", k, counts[k], want);
+    }
+  }
+
+  // The exact draw sequence: one number per qubit, erasures, X then Z measurements
+  for (bool erasure : {false, true}) {
+    const int d = 5;
+    const Geometry geometry(d);
+    NoiseRates rates = NoiseRates::pauli(0.05, 0.07, 0.11, 0.13);
+    rates.erasure = erasure;
+    rates.erase = 0.09;
+    NoisyStream source(d, rates, 4242);
+    std::mt19937_64 rng(4242);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    std::vector<uint8_t> x_errors(d * d, 0);
+    std::vector<uint8_t> z_errors(d * d, 0);
+    for (int r = 0; r < 24; ++r) {
+      const bool final = r % 8 == 7;
+      std::vector<uint8_t> flags;
+      if (!final) {
+        for (int q = 0; q < d * d; ++q) {
+          const double u = unit(rng);
+          if (u < 0.05 + 0.07) x_errors[q] ^= 1;
+          if (u >= 0.05 && u < 0.05 + 0.07 + 0.11) z_errors[q] ^= 1;
+        }
+      }
+      if (erasure) {
+        flags.assign(d * d, 0);
+        for (int q = 0; q < d * d && !final; ++q) {
+          if (unit(rng) >= 0.09) continue;
+          flags[q] = 1;
+          z_errors[q] ^= unit(rng) < 0.5;
+          x_errors[q] ^= unit(rng) < 0.5;
+        }
+      }
+      std::vector<uint8_t> x = raw_syndrome(geometry, Basis::X, z_errors);
+      std::vector<uint8_t> z = raw_syndrome(geometry, Basis::Z, x_errors);
+      if (!final) {
+        for (auto& bit : x) bit ^= unit(rng) < 0.13;
+        for (auto& bit : z) bit ^= unit(rng) < 0.13;
+      }
+      const RoundInput in = source.round(final);
+      CHECK(in.x == x && in.z == z && in.erasure == flags && source.x_errors() == x_errors &&
+                source.z_errors() == z_errors,
+            "erasure %d: Pauli round %d differs from the draw sequence", erasure, r);
+      if (final) {
+        source.reset();
+        x_errors.assign(d * d, 0);
+        z_errors.assign(d * d, 0);
+      }
+    }
+  }
+  CHECK(block_seed(1, 5, 0) == 1039598ULL && block_seed(2, 9, 3) == 2000006ULL + 71271ULL + 314187ULL,
+        "block seeds");
+  std::printf("Pauli noise: pure X, Y and Z, basis rates, frequencies, draw sequence\n");
+}
+
 }  // namespace
 
 int main() {
@@ -1600,6 +2302,12 @@ int main() {
       {"noise classes", test_noise_classes},
       {"weighted random windows", test_random_weighted_windows},
       {"definitions file", test_definitions_file},
+      {"correlation set", test_correlation_config},
+      {"widening", test_widening},
+      {"correlation review", test_correlation_review},
+      {"correlation with erasure and weights", test_correlation_erasure_weights},
+      {"correlation random", test_correlation_random},
+      {"Pauli noise", test_pauli_noise},
   };
   for (const auto& test : tests) {
     try {

@@ -9,9 +9,10 @@ MODEL_FLAGS := -O2 -std=c++17 -Wall -Wextra -Werror
 
 TEST_TARGETS += test-model
 
-.PHONY: test-model accuracy accuracy-weights estimate model-run
+.PHONY: test-model accuracy accuracy-weights accuracy-corr accuracy-corr-export estimate model-run
 
-# Threads of the weighted accuracy run; its figures do not depend on them
+# Threads of the weighted and correlated accuracy runs; their figures do not
+# depend on them
 MODEL_THREADS ?= 2
 
 $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/kuf_noise.h sw/kuf_regs.h
@@ -39,6 +40,32 @@ accuracy-weights: $(MODEL_BUILD)/kuf_model_run
 	$(MODEL_BUILD)/kuf_model_run weights --distance 9 --shots 40000000 --stop-at 100 \
 	  --threads $(MODEL_THREADS) || status=1; \
 	exit $$status
+
+# Depolarizing data errors of 1.5% and measurement errors of 1%, decoded
+# with correlation off and on, each distance until 1,000 failures without
+# it; then independent X and Z flips of 1% per basis, reported with no target
+CORR_RUN := $(MODEL_BUILD)/kuf_model_run corr --measurement-ppm 10000 --stop-at 1000 \
+  --threads $(MODEL_THREADS)
+
+accuracy-corr: $(MODEL_BUILD)/kuf_model_run
+	status=0; \
+	$(CORR_RUN) --distance 5 --shots 4000000 --data-ppm 15000 || status=1; \
+	$(CORR_RUN) --distance 9 --shots 40000000 --data-ppm 15000 || status=1; \
+	$(CORR_RUN) --distance 5 --shots 4000000 --noise independent --data-ppm 10000 \
+	  --target 0 || status=1; \
+	$(CORR_RUN) --distance 9 --shots 40000000 --noise independent --data-ppm 10000 \
+	  --target 0 || status=1; \
+	exit $$status
+
+# The first shots of the depolarizing run with the model's outcomes, for the
+# harness to send through the block
+CORR_EXPORT_DISTANCE ?= 5
+CORR_EXPORT_SHOTS    ?= 200
+
+accuracy-corr-export: $(MODEL_BUILD)/kuf_model_run
+	$(MODEL_BUILD)/kuf_model_run corr --distance $(CORR_EXPORT_DISTANCE) \
+	  --shots $(CORR_EXPORT_SHOTS) --data-ppm 15000 --measurement-ppm 10000 --target 0 \
+	  --min-failures 0 --export $(MODEL_BUILD)/corr_shots_d$(CORR_EXPORT_DISTANCE).txt
 
 # The conditions of the two latency targets, then distance 17 with every
 # weight 4 and every weight 7. Every run prints its figures, and the target
