@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <mutex>
 #include <sstream>
 #include <random>
@@ -175,39 +176,41 @@ void wilson(long failures, long shots, double& low, double& high) {
   high = std::min(1.0, centre + half);
 }
 
-// The same shots decoded with every weight 2 and with the weights derived
-// from the error rates. Shots come in blocks with a seed of their own, so the
-// figures do not depend on the thread count.
-int run_weights(const Options& o) {
-  const int d = o.distance;
-  const std::array<long, kClasses> ppm = {o.data_ppm, o.data_ppm, o.measurement_ppm, o.data_ppm};
-  const WeightTable derived = {weights_from_ppm(ppm), weights_from_ppm(ppm)};
-  const NoiseRates rates = NoiseRates::from_ppm({ppm, ppm});
-  Config unweighted;
-  unweighted.distance = d;
-  unweighted.window = 2 * d;
-  unweighted.basis = Basis::Both;
-  Config weighted = unweighted;
-  weighted.weights = derived;
-  const long blocks = (o.shots + o.block - 1) / o.block;
-  std::printf("accuracy-weights: phenomenological, data errors %ld ppm, measurement errors %ld "
-              "ppm, d = %d, W = %d, up to %ld shots of %d rounds, seed %llu, %d threads\n",
-              o.data_ppm, o.measurement_ppm, d, 2 * d, o.shots, d + 1,
-              static_cast<unsigned long long>(o.seed), o.threads);
-  std::printf("weights: unweighted 0x%08x, derived 0x%08x\n", weights_word({kUnitWeights, kUnitWeights}),
-              weights_word(derived));
-  std::fflush(stdout);
+// Failures of the two decoders of a paired run, over one block of shots or
+// over the counted blocks
+struct PairCounts {
+  long fail_x[2] = {0, 0};
+  long fail_z[2] = {0, 0};
+  long fail[2] = {0, 0};
+  long both = 0;
+  long shots = 0;
+  std::string log;
+};
 
-  struct Counts {
-    long fail_x[2] = {0, 0};
-    long fail_z[2] = {0, 0};
-    long fail[2] = {0, 0};
-    long both = 0;
-    long shots = 0;
-  };
+struct PairRun {
+  std::vector<PairCounts> blocks;  // the counted blocks, in order
+  PairCounts total;
+  bool complete = false;
+  double low[2] = {0, 0};
+  double high[2] = {0, 0};
+  double seconds = 0;
+};
+
+// Text of one shot from its rounds and outcomes (bit 0 X basis, bit 1 Z basis)
+using ShotLog = std::function<std::string(long shot, const std::vector<RoundInput>& rounds,
+                                          const int outcome[2])>;
+
+// The same shots decoded under two configurations, the first being the one
+// compared against. Shots come in blocks with a seed of their own, so the
+// figures do not depend on the thread count.
+PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_config,
+                 const Config& second_config, const ShotLog& shot_log) {
+  const int d = o.distance;
+  const long blocks = (o.shots + o.block - 1) / o.block;
+
   // With a stop count the run ends at the shortest prefix of blocks, in
-  // block order, whose unweighted failures reach it
-  std::vector<Counts> per_block(static_cast<size_t>(blocks));
+  // block order, whose failures under the first configuration reach it
+  std::vector<PairCounts> per_block(static_cast<size_t>(blocks));
   std::vector<uint8_t> done(static_cast<size_t>(blocks), 0);
   long prefix = 0;
   long prefix_failures = 0;
@@ -216,38 +219,47 @@ int run_weights(const Options& o) {
   std::atomic<bool> stop{false};
   const auto start = std::chrono::steady_clock::now();
   auto worker = [&]() {
-    Model models[2] = {Model(unweighted), Model(weighted)};
+    Model models[2] = {Model(first_config), Model(second_config)};
+    std::vector<RoundInput> rounds;
     for (long block = next_block++; block < blocks && !stop; block = next_block++) {
-      Counts counts;
+      PairCounts counts;
       NoisyStream source(d, rates, block_seed(o.seed, d, block));
       const long first = block * o.block;
       const long last = std::min(o.shots, first + o.block);
       for (long shot = first; shot < last; ++shot) {
         source.reset();
+        rounds.clear();
         uint64_t cycle = static_cast<uint64_t>(shot) * static_cast<uint64_t>(d + 1) *
-                         unweighted.round_period;
+                         first_config.round_period;
         for (int r = 0; r <= d; ++r) {
           const RoundInput round = source.round(r == d, cycle);
           for (Model& model : models) model.push_round(0, round);
-          cycle += unweighted.round_period;
+          cycle += first_config.round_period;
+          if (shot_log) rounds.push_back(round);
         }
+
         bool failed[2];
+        int outcome[2];
         for (int m = 0; m < 2; ++m) {
           Record record;
           while (models[m].pop_record(0, record)) {
           }
+          models[m].clear_window_stats();
           const bool bad_x = models[m].observable(0, Basis::X) != source.logical(Basis::X);
           const bool bad_z = models[m].observable(0, Basis::Z) != source.logical(Basis::Z);
           counts.fail_x[m] += bad_x;
           counts.fail_z[m] += bad_z;
           failed[m] = bad_x || bad_z;
           counts.fail[m] += failed[m];
+          outcome[m] = (bad_x ? 1 : 0) | (bad_z ? 2 : 0);
         }
+        if (shot_log) counts.log += shot_log(shot, rounds, outcome);
         counts.both += failed[0] && failed[1];
         ++counts.shots;
       }
+
       std::lock_guard<std::mutex> guard(lock);
-      per_block[block] = counts;
+      per_block[block] = std::move(counts);
       done[block] = 1;
       while (prefix < blocks && done[prefix] && !(o.stop_at > 0 && prefix_failures >= o.stop_at)) {
         prefix_failures += per_block[prefix].fail[0];
@@ -260,54 +272,78 @@ int run_weights(const Options& o) {
   for (int t = 1; t < o.threads; ++t) threads.emplace_back(worker);
   worker();
   for (std::thread& thread : threads) thread.join();
-  Counts total;
-  for (long block = 0; block < prefix; ++block) {
-    const Counts& counts = per_block[block];
-    for (int m = 0; m < 2; ++m) {
-      total.fail_x[m] += counts.fail_x[m];
-      total.fail_z[m] += counts.fail_z[m];
-      total.fail[m] += counts.fail[m];
-    }
-    total.both += counts.both;
-    total.shots += counts.shots;
-  }
-  const double seconds =
-      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
-  double low[2];
-  double high[2];
+  // Totals of the counted blocks
+  PairRun run;
+  per_block.resize(static_cast<size_t>(prefix));
+  for (const PairCounts& counts : per_block) {
+    for (int m = 0; m < 2; ++m) {
+      run.total.fail_x[m] += counts.fail_x[m];
+      run.total.fail_z[m] += counts.fail_z[m];
+      run.total.fail[m] += counts.fail[m];
+    }
+    run.total.both += counts.both;
+    run.total.shots += counts.shots;
+  }
+  run.blocks = std::move(per_block);
+  run.complete = o.stop_at > 0 ? (prefix_failures >= o.stop_at || prefix == blocks)
+                               : prefix == blocks;
+  for (int m = 0; m < 2; ++m) wilson(run.total.fail[m], run.total.shots, run.low[m], run.high[m]);
+  run.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  return run;
+}
+
+// Every weight 2 against the weights derived from the error rates
+int run_weights(const Options& o) {
+  const int d = o.distance;
+  const std::array<long, kClasses> ppm = {o.data_ppm, o.data_ppm, o.measurement_ppm, o.data_ppm};
+  const WeightTable derived = {weights_from_ppm(ppm), weights_from_ppm(ppm)};
+  const NoiseRates rates = NoiseRates::from_ppm({ppm, ppm});
+  Config unweighted;
+  unweighted.distance = d;
+  unweighted.window = 2 * d;
+  unweighted.basis = Basis::Both;
+  Config weighted = unweighted;
+  weighted.weights = derived;
+  std::printf("accuracy-weights: phenomenological, data errors %ld ppm, measurement errors %ld "
+              "ppm, d = %d, W = %d, up to %ld shots of %d rounds, seed %llu, %d threads\n",
+              o.data_ppm, o.measurement_ppm, d, 2 * d, o.shots, d + 1,
+              static_cast<unsigned long long>(o.seed), o.threads);
+  std::printf("weights: unweighted 0x%08x, derived 0x%08x\n", weights_word({kUnitWeights, kUnitWeights}),
+              weights_word(derived));
+  std::fflush(stdout);
+
+  const PairRun run = run_pair(o, rates, unweighted, weighted, nullptr);
+  const PairCounts& total = run.total;
   std::printf("%-11s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
               "rate", "95% interval (Wilson)");
   for (int m = 0; m < 2; ++m) {
-    wilson(total.fail[m], total.shots, low[m], high[m]);
     std::printf("%-11s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n", m ? "weighted" : "unweighted",
                 total.fail_x[m], total.fail_z[m], total.fail[m],
-                static_cast<double>(total.fail[m]) / static_cast<double>(total.shots), low[m],
-                high[m]);
+                static_cast<double>(total.fail[m]) / static_cast<double>(total.shots), run.low[m],
+                run.high[m]);
   }
   std::printf("paired shots: %ld fail in both, %ld only unweighted, %ld only weighted; %ld shots, "
               "%.0f s\n",
               total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
-              seconds);
+              run.seconds);
   if (o.stop_at > 0) {
     std::printf("shots: blocks of %ld in order until %ld unweighted failures, at most %ld\n",
                 o.block, o.stop_at, o.shots);
   }
-  const bool complete = o.stop_at > 0 ? (prefix_failures >= o.stop_at || prefix == blocks)
-                                      : prefix == blocks;
-  const bool enough = complete && total.fail[0] >= o.min_failures;
+  const bool enough = run.complete && total.fail[0] >= o.min_failures;
   if (!enough) {
     std::printf("fewer than %ld unweighted failures: too few shots for the comparison\n",
                 o.min_failures);
   }
-  const bool apart = high[1] < low[0];
+  const bool apart = run.high[1] < run.low[0];
   std::printf("weighted below unweighted with the intervals apart: %s\n", apart ? "met" : "NOT met");
   return enough && apart ? 0 : 1;
 }
 
-// The same shots decoded with correlation off and on, blocks seeded as in
-// the weighted run. The export holds the shots of the counted blocks and
-// their outcomes, for the harness to send some of them through the block.
+// Correlation off against on. The export holds the shots of the counted
+// blocks and their outcomes, for the harness to send some of them through
+// the block.
 int run_corr(const Options& o) {
   const int d = o.distance;
   NoiseRates rates;
@@ -339,7 +375,6 @@ int run_corr(const Options& o) {
   on.correlation = true;
   const std::string fault = on.check();
   if (!fault.empty()) throw ModelError("corr: " + fault);
-  const long blocks = (o.shots + o.block - 1) / o.block;
   std::printf("accuracy-corr: %s, measurement errors %ld ppm, each basis sees data flips of "
               "%.0f ppm (Z part) and %.0f ppm (X part)\n",
               noise.c_str(), o.measurement_ppm, rates.p[0][kClassNWSE] * 1e6,
@@ -350,136 +385,60 @@ int run_corr(const Options& o) {
               o.threads);
   std::fflush(stdout);
 
-  struct Counts {
-    long fail_x[2] = {0, 0};
-    long fail_z[2] = {0, 0};
-    long fail[2] = {0, 0};
-    long both = 0;
-    long shots = 0;
-    std::string shots_text;
-  };
-  std::vector<Counts> per_block(static_cast<size_t>(blocks));
-  std::vector<uint8_t> done(static_cast<size_t>(blocks), 0);
-  long prefix = 0;
-  long prefix_failures = 0;
-  std::mutex lock;
-  std::atomic<long> next_block{0};
-  std::atomic<bool> stop{false};
-  const bool exporting = !o.export_path.empty();
-  const auto start = std::chrono::steady_clock::now();
   auto bits = [](const std::vector<uint8_t>& flags) {
     std::string out;
     for (uint8_t flag : flags) out += flag ? '1' : '0';
     return out;
   };
-  auto worker = [&]() {
-    Model models[2] = {Model(off), Model(on)};
-    for (long block = next_block++; block < blocks && !stop; block = next_block++) {
-      Counts counts;
-      NoisyStream source(d, rates, block_seed(o.seed, d, block));
-      const long first = block * o.block;
-      const long last = std::min(o.shots, first + o.block);
-      for (long shot = first; shot < last; ++shot) {
-        source.reset();
-        uint64_t cycle = static_cast<uint64_t>(shot) * static_cast<uint64_t>(d + 1) *
-                         off.round_period;
-        if (exporting) counts.shots_text += "shot " + std::to_string(shot) + "\n";
-        for (int r = 0; r <= d; ++r) {
-          const RoundInput round = source.round(r == d, cycle);
-          for (Model& model : models) model.push_round(0, round);
-          cycle += off.round_period;
-          if (exporting) counts.shots_text += "round " + bits(round.x) + " " + bits(round.z) + "\n";
-        }
-        bool failed[2];
-        int outcome[2];
-        for (int m = 0; m < 2; ++m) {
-          Record record;
-          while (models[m].pop_record(0, record)) {
-          }
-          models[m].clear_window_stats();
-          const bool bad_x = models[m].observable(0, Basis::X) != source.logical(Basis::X);
-          const bool bad_z = models[m].observable(0, Basis::Z) != source.logical(Basis::Z);
-          counts.fail_x[m] += bad_x;
-          counts.fail_z[m] += bad_z;
-          failed[m] = bad_x || bad_z;
-          counts.fail[m] += failed[m];
-          outcome[m] = (bad_x ? 1 : 0) | (bad_z ? 2 : 0);
-        }
-        if (exporting) {
-          counts.shots_text += "failed " + std::to_string(outcome[0]) + " " +
-                               std::to_string(outcome[1]) + "\n";
-        }
-        counts.both += failed[0] && failed[1];
-        ++counts.shots;
+  ShotLog shot_log;
+  if (!o.export_path.empty()) {
+    shot_log = [&](long shot, const std::vector<RoundInput>& rounds, const int outcome[2]) {
+      std::string out = "shot " + std::to_string(shot) + "\n";
+      for (const RoundInput& round : rounds) {
+        out += "round " + bits(round.x) + " " + bits(round.z) + "\n";
       }
-      std::lock_guard<std::mutex> guard(lock);
-      per_block[block] = std::move(counts);
-      done[block] = 1;
-      while (prefix < blocks && done[prefix] && !(o.stop_at > 0 && prefix_failures >= o.stop_at)) {
-        prefix_failures += per_block[prefix].fail[0];
-        ++prefix;
-      }
-      if (o.stop_at > 0 && prefix_failures >= o.stop_at) stop = true;
-    }
-  };
-  std::vector<std::thread> threads;
-  for (int t = 1; t < o.threads; ++t) threads.emplace_back(worker);
-  worker();
-  for (std::thread& thread : threads) thread.join();
-  Counts total;
-  for (long block = 0; block < prefix; ++block) {
-    const Counts& counts = per_block[block];
-    for (int m = 0; m < 2; ++m) {
-      total.fail_x[m] += counts.fail_x[m];
-      total.fail_z[m] += counts.fail_z[m];
-      total.fail[m] += counts.fail[m];
-    }
-    total.both += counts.both;
-    total.shots += counts.shots;
+      out += "failed " + std::to_string(outcome[0]) + " " + std::to_string(outcome[1]) + "\n";
+      return out;
+    };
   }
-  const double seconds =
-      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  const PairRun run = run_pair(o, rates, off, on, shot_log);
+  const PairCounts& total = run.total;
 
-  if (exporting) {
+  if (shot_log) {
     std::ofstream out(o.export_path);
     out << "# kuf_model_run corr: d " << d << ", " << noise << ", measurement " << o.measurement_ppm
         << " ppm, seed " << o.seed << ", blocks of " << o.block << "\n"
         << "# per shot: rounds of raw X and Z stabilizers in packet order, the last one final,\n"
         << "# then the failures without and with correlation (bit 0 X basis, bit 1 Z basis)\n";
-    for (long block = 0; block < prefix; ++block) out << per_block[block].shots_text;
+    for (const PairCounts& counts : run.blocks) out << counts.log;
     if (!out) throw ModelError("cannot write " + o.export_path);
     std::printf("exported %ld shots to %s\n", total.shots, o.export_path.c_str());
   }
 
-  double low[2];
-  double high[2];
   std::printf("%-16s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
               "rate", "95% interval (Wilson)");
   for (int m = 0; m < 2; ++m) {
-    wilson(total.fail[m], total.shots, low[m], high[m]);
     std::printf("%-16s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n",
                 m ? "correlation on" : "correlation off", total.fail_x[m], total.fail_z[m],
                 total.fail[m], static_cast<double>(total.fail[m]) / static_cast<double>(total.shots),
-                low[m], high[m]);
+                run.low[m], run.high[m]);
   }
   std::printf("paired shots: %ld fail in both, %ld only without correlation, %ld only with it; "
               "%ld shots, %.0f s\n",
               total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
-              seconds);
+              run.seconds);
   if (o.stop_at > 0) {
     std::printf("shots: blocks of %ld in order until %ld failures without correlation, at most "
                 "%ld\n",
                 o.block, o.stop_at, o.shots);
   }
-  const bool complete = o.stop_at > 0 ? (prefix_failures >= o.stop_at || prefix == blocks)
-                                      : prefix == blocks;
-  const bool enough = complete && total.fail[0] >= o.min_failures;
+  const bool enough = run.complete && total.fail[0] >= o.min_failures;
   if (!enough) {
     std::printf("fewer than %ld failures without correlation: too few shots for the comparison\n",
                 o.min_failures);
   }
-  const bool below = high[1] < low[0];
-  const bool above = low[1] > high[0];
+  const bool below = run.high[1] < run.low[0];
+  const bool above = run.low[1] > run.high[0];
   const char* outcome = below ? "below, intervals apart"
                               : above ? "above, intervals apart" : "intervals overlap";
   if (o.target) {
