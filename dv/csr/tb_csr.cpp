@@ -24,8 +24,9 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kCtrl = 0x008, kStatus = 0x00c
                    kWeights = 0x04c;
 constexpr uint32_t kConfigReset = 0x00022211;
 constexpr uint32_t kWeightsReset = 0x22222222;
+constexpr uint32_t kCorr = 1u << 22;
 constexpr uint32_t kConfigFields = 0x1f | (0x3f << 8) | (3 << 16) | (1 << 20) | (1 << 21) |
-                                   (3 << 24) | (1 << 28);
+                                   kCorr | (3 << 24) | (1 << 28);
 constexpr int kWatchdog = 100000;
 
 uint64_t cycle = 0;
@@ -37,6 +38,7 @@ int window_of(uint32_t set) { return field(set, 8, 6); }
 int basis_of(uint32_t set) { return field(set, 16, 2); }
 int streams_of(uint32_t set) { return field(set, 24, 2); }
 bool erasure_of(uint32_t set) { return (set >> 21) & 1; }
+bool corr_of(uint32_t set) { return (set & kCorr) != 0; }
 bool format_differs(uint32_t a, uint32_t b) {
   return distance_of(a) != distance_of(b) || erasure_of(a) != erasure_of(b) ||
          streams_of(a) != streams_of(b);
@@ -68,6 +70,7 @@ bool config_valid(uint32_t set) {
   if (d % 2 == 0 || d < 3 || d > 17) return false;
   if (w % 2 != 0 || w < 2 || w > 34) return false;
   if (basis_of(set) == 3) return false;
+  if (corr_of(set) && basis_of(set) != 2) return false;
   if (streams_of(set) > 0 && d > 9) return false;
   return true;
 }
@@ -138,6 +141,7 @@ class Bench {
   int writes_done_ = 0, reads_done_ = 0, refused_ = 0, opens_ = 0;
   int weights_refused_ = 0, weights_opens_ = 0, weights_cancels_ = 0;
   int full_ = 0, cancels_ = 0, opens_with_write_ = 0, format_opens_ = 0;
+  int corr_refused_ = 0, corr_opens_ = 0;
   int pair_wait_ = 0;
   bool first_after_reset_ = false;
 
@@ -161,6 +165,7 @@ class Bench {
   bool carry_use_ = false;         // a started packet marks its entry in use
   int carried_ = -1;               // entry taken by the first beat of the last cycle
   int opens_skipping_ = 0;         // openings past a used entry after the newest
+  int epoch_sel_ = -1;             // table entry read each cycle, random when negative
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
@@ -231,6 +236,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
     if (entry < 0) entry = m_.epoch;
     if (entry != (m_.epoch + 1) % 4) opens_skipping_++;
     if (m_.pending == m_.table[m_.epoch]) weights_opens_++;
+    if (corr_of(m_.pending) != corr_of(m_.table[m_.epoch])) corr_opens_++;
     m_.epoch = entry;
     m_.table[m_.epoch] = m_.pending;
     m_.weights[m_.epoch] = m_.pending_weights;
@@ -254,6 +260,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
           bad = true;
           refused_++;
           if (config_valid(set)) weights_refused_++;
+          if (!config_valid(set) && config_valid(set & ~kCorr)) corr_refused_++;
         } else if (set == newest && weights == m_.weights[m_.epoch]) {
           // A cancel of a set that differed from the newest in its weights only
           if (m_.pend_valid && m_.pending == set) weights_cancels_++;
@@ -312,8 +319,9 @@ uint32_t Bench::random_config() {
   uint32_t w = 2 * (1 + pick(17));
   uint32_t basis = pick(3);
   uint32_t streams = d > 9 ? 0 : pick(4);
+  uint32_t corr = basis == 2 ? pick(2) : 0;
   uint32_t set = d | (w << 8) | (basis << 16) | (pick(2) << 20) | (pick(2) << 21) |
-                 (streams << 24) | (pick(2) << 28);
+                 (corr << 22) | (streams << 24) | (pick(2) << 28);
   // Sometimes keep the active format so that the set needs an entry at once,
   // and sometimes repeat the newest or the pending set exactly.
   uint32_t active = m_.table[m_.epoch];
@@ -327,12 +335,14 @@ uint32_t Bench::random_config() {
   if (uniform() < 0.3) set |= rng_() & ~kConfigFields;
   // Sometimes break a rule.
   if (uniform() < 0.2) {
-    switch (pick(6)) {
+    switch (pick(8)) {
       case 0: set = (set & ~0x1fu) | (2 * pick(9)); break;             // even distance
       case 1: set = (set & ~0x1fu) | (19 + 2 * pick(6)); break;        // distance above 17
       case 2: set = (set & ~0x1fu) | 1; break;                         // distance 1
       case 3: set = (set & ~(0x3fu << 8)) | ((1 + 2 * pick(32)) << 8); break;  // odd window
       case 4: set = (set & ~(0x3fu << 8)) | ((pick(2) ? 0 : 36 + 2 * pick(14)) << 8); break;
+      case 5:
+      case 6: set = (set & ~(3u << 16)) | (pick(2) << 16) | kCorr; break;  // one basis, CORR
       default: set = (set & ~(3u << 16)) | (3u << 16); break;          // basis 3
     }
   }
@@ -456,7 +466,7 @@ void Bench::drive() {
   top_->observables = observables_;
   top_->stagger_k = stagger_;
   top_->busy = busy_;
-  top_->epoch_sel = pick(4);
+  top_->epoch_sel = epoch_sel_ >= 0 ? epoch_sel_ : pick(4);
   top_->frame_rd_data = frame_data_;
 }
 
@@ -492,7 +502,7 @@ void Bench::check_outputs() {
             top_->epoch_window == (uint32_t)window_of(sel) &&
             top_->epoch_basis == (uint32_t)basis_of(sel) &&
             top_->epoch_codecap == ((sel >> 20) & 1) && top_->epoch_erasure == erasure_of(sel) &&
-            top_->epoch_logical == ((sel >> 28) & 1),
+            top_->epoch_logical == ((sel >> 28) & 1) && top_->epoch_corr == corr_of(sel),
         "epoch %d table entry", top_->epoch_sel);
   CHECK(top_->epoch_weights == m_.weights[top_->epoch_sel],
         "epoch %d weights 0x%06x, expected 0x%06x", top_->epoch_sel, top_->epoch_weights,
@@ -854,6 +864,111 @@ int Bench::run() {
         "set refused without a first beat in its cycle");
   in_use_ = 0;
 
+  // Correlation needs basis both. A refused CORR write changes nothing, also
+  // when it comes as byte 2 alone over a set with basis both.
+  reset(3, true);
+  p_event_ = 0.0;
+  in_use_ = 0;
+  const uint32_t corr_both = kConfigReset | kCorr;
+  const uint32_t corr_x = 0x00402211, corr_z = 0x00412211, corr_3 = 0x00432211;
+  int refused_before = refused_, corr_refused = corr_refused_;
+  write(kIrqMask, 4);
+  for (uint32_t set : {corr_x, corr_z, corr_3}) {
+    write(kConfig, set);
+    for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+    write(kStatus, 4);
+  }
+  write(kConfig, 0x00400000, 0x4);
+  for (uint32_t addr : {kStatus, kConfig}) read(addr);
+  idle_until_quiet();
+  CHECK(refused_ == refused_before + 4 && corr_refused_ == corr_refused + 3 && !m_.pend_valid &&
+            m_.config == kConfigReset && m_.epoch == 0 && (m_.sticky & 4),
+        "CORR with basis X, Z or 3: %d refused, pending %d, CONFIG 0x%08x", refused_ - refused_before,
+        m_.pend_valid, m_.config);
+  write(kStatus, 4);
+
+  // CORR alone is no format field: the set pends in place, shows in CONFIG
+  // at once and in ACTIVE and on the table port from the next packet
+  write(kConfig, 0x00420000, 0x4);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && !m_.pend_format && m_.pending == corr_both && m_.config == corr_both &&
+            m_.epoch == 0,
+        "CORR set not pending: pending %d format %d 0x%08x", m_.pend_valid, m_.pend_format,
+        m_.pending);
+  packets(1);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.epoch == 1 && m_.table[1] == corr_both && !m_.pend_valid,
+        "CORR set not opened at the next packet");
+  for (int entry = 0; entry < 4; ++entry) {
+    epoch_sel_ = entry;
+    step();
+    CHECK(top_->epoch_corr == (entry == 1), "epoch_corr %d for entry %d", top_->epoch_corr,
+          entry);
+  }
+  epoch_sel_ = -1;
+
+  // The newest set again opens nothing
+  write(kConfig, corr_both);
+  idle_until_quiet();
+  packets(4);
+  CHECK(m_.epoch == 1 && !m_.pend_valid, "the newest CORR set opened an epoch");
+
+  // Clearing CORR needs an entry at once like a basis change: refused with
+  // EPOCH_FULL while all four are in use, pending once one is free, kept
+  // over a refused CORR write, then opened
+  int full_before_corr = full_;
+  in_use_ = 0xf;
+  write(kIrqMask, 8);
+  write(kConfig, kConfigReset);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(full_ == full_before_corr + 1 && (m_.sticky & 8) && !m_.pend_valid &&
+            m_.config == corr_both,
+        "CORR cleared with every entry in use not refused");
+  in_use_ = 0;
+  write(kStatus, 8);
+  write(kConfig, kConfigReset);
+  write(kConfig, corr_z);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && !m_.pend_format && m_.pending == kConfigReset &&
+            m_.config == kConfigReset,
+        "set without CORR not kept pending over a refused CORR write");
+  packets(1);
+  CHECK(m_.epoch == 2 && m_.table[2] == kConfigReset && m_.table[1] == corr_both,
+        "set without CORR not opened in entry 2");
+  for (int entry = 1; entry < 3; ++entry) {
+    epoch_sel_ = entry;
+    step();
+    CHECK(top_->epoch_corr == (entry == 1), "epoch_corr %d for entry %d", top_->epoch_corr,
+          entry);
+  }
+  epoch_sel_ = -1;
+
+  // A pending CORR set is cancelled by the newest set written again, and CORR
+  // beside a format change pends as a format switch
+  write(kConfig, corr_both);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pending == corr_both, "CORR set not pending");
+  write(kConfig, kConfigReset);
+  read(kStatus);
+  idle_until_quiet();
+  packets(4);
+  CHECK(!m_.pend_valid && m_.epoch == 2, "a pending CORR set not cancelled");
+  const uint32_t corr_erasure9 = 0x00622209;
+  write(kConfig, corr_erasure9);
+  for (uint32_t addr : {kStatus, kConfig}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pend_format && m_.pending == corr_erasure9,
+        "CORR with distance 9 and erasure not a pending format switch");
+  packets(1);
+  read(kActive);
+  idle_until_quiet();
+  CHECK(m_.epoch == 3 && m_.table[3] == corr_erasure9, "CORR format switch not opened");
+
   // Weights: reset value, and every bit stored and read back, strobes honoured
   reset(3, true);
   p_event_ = 0.0;
@@ -1033,7 +1148,7 @@ int Bench::run() {
       if (uniform() < 0.5) {
         uint32_t addr = writable[pick(12)];
         uint32_t data = rng_();
-        if (addr == kConfig) data = uniform() < 0.15 ? m_.table[m_.epoch] : random_config();
+        if (addr == kConfig) data = uniform() < 0.25 ? m_.table[m_.epoch] : random_config();
         if (addr == kWeights) data = random_weights();
         if (addr == kCtrl) data = uniform() < 0.1 ? 1 : 0;
         if (addr == kStatus) data = rng_() & (uniform() < 0.5 ? 15 : 0xffffffff);
@@ -1070,6 +1185,10 @@ int Bench::run() {
   CHECK(opens_ > 5 && format_opens_ > 0 && opens_with_write_ > 3, "too few epoch openings");
   CHECK(full_ > 3 && cancels_ > 2, "too few refusals for a full table or cancels");
   CHECK(opens_skipping_ > 3, "only %d openings past a used entry", opens_skipping_);
+  std::printf("  %d sets refused for CORR with one basis, %d openings that switch CORR\n",
+              corr_refused_, corr_opens_);
+  CHECK(corr_refused_ > 4 && corr_opens_ > 5, "too few CORR refusals (%d) or openings (%d)",
+        corr_refused_, corr_opens_);
   CHECK(weights_refused_ > 30 && weights_opens_ > 5 && weights_cancels_ > 1,
         "too few refusals (%d), openings (%d) or cancels (%d) for weights", weights_refused_,
         weights_opens_, weights_cancels_);

@@ -43,6 +43,7 @@ module kuf_csr_checker (
     input logic                                    written_same,
     input logic                                    written_format,
     input logic                                    entry_full,
+    input logic [            `KUF_AXIL_DATA_W-1:0] written_set,
     input logic [            `KUF_AXIL_DATA_W-1:0] config_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] active_reg,
     input logic [            `KUF_AXIL_DATA_W-1:0] pending_reg,
@@ -77,6 +78,19 @@ module kuf_csr_checker (
           weights_reg[f*`KUF_WEIGHTS_FIELD_W+:`KUF_WEIGHTS_FIELD_W] > 4'd7) begin
         staged_valid = 1'b0;
       end
+    end
+  end
+
+  // Correlation only with basis both, in CONFIG, the pending set and every entry
+  function automatic logic corr_allowed(logic [DATA_W-1:0] set);
+    return !set[`KUF_CFG_CORR] || set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] == `KUF_BASIS_BOTH;
+  endfunction
+
+  logic table_corr_allowed;
+  always_comb begin
+    table_corr_allowed = 1'b1;
+    for (int e = 0; e < `KUF_EPOCHS; e++) begin
+      if (!corr_allowed(epoch_table_reg[e*DATA_W+:DATA_W])) table_corr_allowed = 1'b0;
     end
   end
 
@@ -303,6 +317,14 @@ module kuf_csr_checker (
   a_table_weights :
   assert property (@(posedge clk) disable iff (!rst_n) table_weights_valid);
 
+  a_corr_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_config && !corr_allowed(written_set) |-> config_refused && !config_taken && !config_full);
+
+  a_corr_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_allowed(config_reg) && corr_allowed(pending_reg) && table_corr_allowed);
+
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(sticky_reg & irq_mask_reg));
 
@@ -355,6 +377,7 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .written_same       (written_same),
     .written_format     (written_format),
     .entry_full         (entry_full),
+    .written_set        (written_set),
     .config_reg         (config_reg),
     .active_reg         (active_reg),
     .pending_reg        (pending_reg),

@@ -59,6 +59,7 @@ module kuf_csr #(
     output wire                          epoch_codecap,
     output wire                          epoch_erasure,
     output wire                          epoch_logical,
+    output wire                          epoch_corr,
     output wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
     input  wire [       `KUF_EPOCHS-1:0] epoch_in_use,
     output wire [      `KUF_LAYER_W-1:0] newest_window,
@@ -104,6 +105,7 @@ module kuf_csr #(
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_BASIS_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_CODECAP) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_CORR) |
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LOGICAL);
   localparam [DATA_W-1:0] CFG_RESET =
@@ -252,6 +254,7 @@ module kuf_csr #(
   wire [                   DATA_W-1:0] written_set;
   wire [              `KUF_DIST_W-1:0] written_distance;
   wire [                    WIN_W-1:0] written_window;
+  wire [             `KUF_BASIS_W-1:0] written_basis;
   wire [            `KUF_STREAM_W-1:0] written_streams;
   wire                                 same_as_active;
   wire                                 same_as_pending;
@@ -296,13 +299,15 @@ module kuf_csr #(
   assign written_set = ((config_reg & ~strobe_bits) | write_bits) & CFG_FIELDS;
   assign written_distance = written_set[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign written_window = written_set[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
+  assign written_basis = written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB];
   assign written_streams = written_set[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
 
   // Refusal rules, with the largest distance and window of the build
   assign config_ok = written_distance[0] &&
       (written_distance >= `KUF_DIST_MIN) && (written_distance <= MAX_DISTANCE[`KUF_DIST_W-1:0]) &&
       !written_window[0] && (written_window >= `KUF_WIN_MIN) && (written_window <= MAX_WINDOW[WIN_W-1:0]) &&
-      (written_set[`KUF_CFG_BASIS_MSB:`KUF_CFG_BASIS_LSB] != 2'd3) &&
+      (written_basis != 2'd3) &&
+      !(written_set[`KUF_CFG_CORR] && (written_basis != `KUF_BASIS_BOTH)) &&
       !((written_streams != {`KUF_STREAM_W{1'b0}}) && (written_distance > `KUF_SMALL_DIST_MAX)) &&
       weights_ok;
 
@@ -406,6 +411,7 @@ module kuf_csr #(
   assign epoch_codecap = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CODECAP];
   assign epoch_erasure = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_ERASURE];
   assign epoch_logical = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LOGICAL];
+  assign epoch_corr = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CORR];
   assign epoch_weights = weight_table_reg[epoch_sel*SET_WEIGHTS_W+:SET_WEIGHTS_W];
 
   // Sticky flags and interrupt
