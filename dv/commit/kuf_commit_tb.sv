@@ -18,6 +18,7 @@ module kuf_commit_tb (
     input  logic                     desc_first_of_run,
     input  logic [  `KUF_DIST_W-1:0] desc_distance,
     input  logic                     desc_logical,
+    input  logic                     desc_corr,
 
     input  logic                          edge_valid,
     output logic                          edge_ready,
@@ -34,6 +35,14 @@ module kuf_commit_tb (
     output logic                         wb_large,
     output logic                         wb_none,
     output logic [       `KUF_TILES-1:0] wb_toggle,
+
+    input  logic                      mark_rd_valid,
+    input  logic [  `KUF_LAYER_W-1:0] mark_rd_layer,
+    input  logic                      mark_rd_last,
+    output logic [`KUF_DATA_BITS-1:0] mark_rd_data,
+    output logic                      marks_ready,
+    output logic                      rec_valid,
+    output logic                      rec_ready,
 
     input  logic [                      `KUF_STREAM_W-1:0] frame_rd_stream,
     input  logic                                           frame_rd_pauli,
@@ -54,8 +63,6 @@ module kuf_commit_tb (
     output logic [   `KUF_SEQ_W-1:0] sent_seq
 );
 
-  logic                      rec_valid;
-  logic                      rec_ready;
   logic [ `KUF_STREAM_W-1:0] rec_stream;
   logic                      rec_basis;
   logic                      rec_last_basis;
@@ -81,6 +88,7 @@ module kuf_commit_tb (
       .desc_first_of_run (desc_first_of_run),
       .desc_distance     (desc_distance),
       .desc_logical      (desc_logical),
+      .desc_corr         (desc_corr),
       .edge_valid        (edge_valid),
       .edge_ready        (edge_ready),
       .edge_end          (edge_end),
@@ -106,6 +114,11 @@ module kuf_commit_tb (
       .rec_mask          (rec_mask),
       .rec_flip          (rec_flip),
       .rec_obs           (rec_obs),
+      .mark_rd_valid     (mark_rd_valid),
+      .mark_rd_layer     (mark_rd_layer),
+      .mark_rd_last      (mark_rd_last),
+      .mark_rd_data      (mark_rd_data),
+      .marks_ready       (marks_ready),
       .frame_rd_stream   (frame_rd_stream),
       .frame_rd_pauli    (frame_rd_pauli),
       .frame_rd_word     (frame_rd_word),

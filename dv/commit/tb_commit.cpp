@@ -37,9 +37,19 @@ struct Window {
   bool final;
   bool first_of_run;
   bool logical;
+  bool corr;  // correlated: both bases, and the X window's rows are read back as marks
   uint32_t first_seq;
   bool model_restart;  // first committed window of the run
   std::vector<Edge> edges;
+};
+
+// Rows the loader reads back after a correlated X window: the committed
+// masks, zero in every layer the window did not commit
+struct MarkSet {
+  int layers;
+  std::vector<std::vector<uint8_t>> rows;
+  bool end_taken = false;  // the window's end beat has been accepted
+  uint64_t end_cycle = 0;
 };
 
 struct Beat {
@@ -96,7 +106,8 @@ struct Model {
     return basis ? (r == 0) : (c == 0);
   }
 
-  void apply(const Window& w, std::deque<Beat>* beats, std::deque<WriteBack>* wbs) {
+  void apply(const Window& w, std::deque<Beat>* beats, std::deque<WriteBack>* wbs,
+             std::deque<MarkSet>* marks) {
     std::vector<std::vector<uint8_t>> masks(w.commit, std::vector<uint8_t>(kDataBits, 0));
     WriteBack wb;
     wb.toggle.assign(kTiles, 0);
@@ -123,6 +134,14 @@ struct Model {
     wb.large = w.distance > 9;
     wb.none = w.final || !any;
     wbs->push_back(wb);
+
+    if (w.corr && w.basis == 0) {
+      MarkSet set;
+      set.layers = w.layers;
+      set.rows.assign(w.layers, std::vector<uint8_t>(kDataBits, 0));
+      for (int l = 0; l < w.commit; l++) set.rows[l] = masks[l];
+      marks->push_back(set);
+    }
 
     int pauli = w.basis ? 0 : 1;
     size_t first_beat = beats->size();
@@ -185,18 +204,21 @@ struct Generator {
   bool large;
   int logical_pct;
   int commit_line_pct;
+  int corr_pct;
 
   struct StreamState {
     bool in_run = false;
     int distance = 3;
     int basis_mode = 0;
     bool logical = false;
+    bool corr = false;
     uint32_t seq = 0;
     int windows_left = 0;
     bool first = false;
   } st[kStreams];
 
-  explicit Generator(uint64_t seed) : rng(seed), large(false), logical_pct(30), commit_line_pct(40) {}
+  explicit Generator(uint64_t seed)
+      : rng(seed), large(false), logical_pct(30), commit_line_pct(40), corr_pct(0) {}
 
   int pick(int lo, int hi) { return lo + int(rng() % uint64_t(hi - lo + 1)); }
   bool chance(int pct) { return int(rng() % 100) < pct; }
@@ -237,6 +259,9 @@ struct Generator {
       s.logical = chance(logical_pct);
       s.windows_left = pick(1, 4);
       s.first = true;
+      // Drawn only in phases with correlation, so the other phases keep their stimulus
+      s.corr = corr_pct > 0 && chance(corr_pct);
+      if (s.corr) s.basis_mode = 2;
     }
     Window w;
     w.stream = stream;
@@ -251,6 +276,7 @@ struct Generator {
     }
     w.first_of_run = s.first;
     w.logical = s.logical;
+    w.corr = s.corr;
     w.first_seq = s.seq;
     int count = chance(10) ? 0 : pick(1, 40);
     std::vector<Edge> edges;
@@ -289,7 +315,16 @@ struct Bench {
   uint64_t cycle = 0;
   int errors = 0;
 
-  Bench() : context(new VerilatedContext), dut(new Vkuf_commit_tb(context.get())) {}
+  // The plusargs go to the context before the model is built, so that
+  // +verilator+rand+reset reaches the initial values
+  static VerilatedContext* make_context(int argc, char** argv) {
+    VerilatedContext* made = new VerilatedContext;
+    made->commandArgs(argc, argv);
+    return made;
+  }
+
+  Bench(int argc, char** argv)
+      : context(make_context(argc, argv)), dut(new Vkuf_commit_tb(context.get())) {}
 
   void error(const char* what) {
     if (errors < 20) fprintf(stderr, "cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -317,6 +352,42 @@ struct Phase {
   int reset_at;  // window index after which reset hits, -1 for none
   bool full_rate;  // m_axis_tready held high: every window's beats leave back to back
   bool hold_sent;  // hold m_axis_tready low for long at the last beat of last-basis records
+  int corr_pct;  // runs with correlation, in percent
+  bool reset_in_marks;  // a reset of one cycle while the loader reads marks
+};
+
+// Behavioural loader: after the fold report, one mark read per layer of the
+// window, either every two cycles or at random gaps of two cycles or more
+struct Loader {
+  bool active = false;
+  bool reading = false;
+  int wait = 0;
+  int next_layer = 0;
+  int gap = 0;
+  bool every_two = false;
+  MarkSet set;
+  bool compare_owed = false;  // mark_rd_data of the previous cycle's read is due
+  int compare_layer = 0;
+  uint64_t last_cycle = 0;
+  bool any_last = false;
+
+  void clear() {
+    active = false;
+    reading = false;
+    compare_owed = false;
+  }
+};
+
+struct MarkCount {
+  uint64_t sets = 0;
+  uint64_t reads = 0;
+  uint64_t nonzero_rows = 0;
+  uint64_t reads_record_held = 0;  // a record offered and not taken
+  uint64_t reads_record_taken = 0;  // a record taken, so the next read was due
+  uint64_t withdrawn = 0;  // records that left rec_valid without being taken
+  uint64_t edges_held = 0;  // cycles an edge of the next window was offered while marks were kept
+  uint64_t span_reads = 0;
+  uint64_t span_extra = 0;
 };
 
 // Output rate of one phase: windows whose beats left back to back
@@ -344,11 +415,24 @@ void offer_descriptor(Vkuf_commit_tb* dut, const Window& w) {
   dut->desc_distance = w.distance;
   dut->desc_logical = w.logical;
   dut->desc_last_basis = w.last_basis;
+  dut->desc_corr = w.corr;
+}
+
+bool row_equal(const Vkuf_commit_tb* dut, const std::vector<uint8_t>& row, int* first_bad) {
+  for (int k = 0; k < kDataBits; k++) {
+    int bit = (dut->mark_rd_data[k / 32] >> (k % 32)) & 1;
+    if (bit != row[k]) {
+      *first_bad = k;
+      return false;
+    }
+  }
+  return true;
 }
 
 bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   Vkuf_commit_tb* dut = bench.dut.get();
   gen.large = phase.large;
+  gen.corr_pct = phase.corr_pct;
 
   std::vector<Window> windows;
   int streams = phase.large ? 1 : kStreams;
@@ -358,7 +442,8 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
 
   std::deque<Beat> beats;
   std::deque<WriteBack> wbs;
-  for (const Window& w : windows) model.apply(w, &beats, &wbs);
+  std::deque<MarkSet> marks;
+  for (const Window& w : windows) model.apply(w, &beats, &wbs, &marks);
 
   size_t desc_sent = 0;
   size_t edge_window = 0;
@@ -383,21 +468,40 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
   int long_holds = 0;
   bool held_this_beat = false;
   for (const Beat& b : beats) sent_expected += b.sent;
+  Loader loader;
+  MarkCount mark_count;
+  bool marks_before = false;  // marks_ready in the previous cycle
+  bool record_before = false;  // rec_valid without rec_ready in the previous cycle
+  std::vector<uint64_t> mark_cycles;  // cycles of this phase's mark reads, in order
+  dut->mark_rd_valid = 0;
+  dut->mark_rd_last = 0;
 
   while (true) {
-    if (phase.reset_at >= 0 && !did_reset && int(edge_window) == phase.reset_at &&
-        edge_index > 0) {
-      // Reset in mid-traffic: nothing may be offered or accepted meanwhile
+    bool reset_now = phase.reset_at >= 0 && !did_reset && int(edge_window) == phase.reset_at &&
+                     edge_index > 0;
+    bool marks_reset = phase.reset_in_marks && !did_reset && loader.reading &&
+                       loader.next_layer >= 1 && loader.next_layer < loader.set.layers &&
+                       gen.chance(40);
+    if (reset_now || marks_reset) {
+      // Reset in mid-traffic: nothing may be offered or accepted meanwhile. The
+      // reset among the mark reads lasts one cycle, and the loader's read of
+      // that cycle may still be on its port.
       did_reset = true;
       dut->rst_n = 0;
       dut->frame_rd_stream = 0;
       dut->frame_rd_pauli = 1;
       dut->frame_rd_word = 0;
-      for (int c = 0; c < 3; c++) {
+      int reset_cycles = marks_reset ? 1 : 3;
+      for (int c = 0; c < reset_cycles; c++) {
         dut->desc_valid = gen.chance(50);
         dut->edge_valid = gen.chance(50);
         dut->m_axis_tready = 1;
         dut->wb_ready = 1;
+        if (marks_reset) {
+          dut->mark_rd_valid = gen.chance(50);
+          dut->mark_rd_layer = loader.next_layer;
+          dut->mark_rd_last = 0;
+        }
         dut->eval();
         if (dut->m_axis_tvalid || dut->desc_ready || dut->edge_ready)
           bench.error("ready or valid high in reset");
@@ -406,18 +510,25 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       dut->rst_n = 1;
       dut->desc_valid = 0;
       dut->edge_valid = 0;
+      dut->mark_rd_valid = 0;
+      dut->mark_rd_last = 0;
       dut->eval();
       if (dut->observables != 0) bench.error("observables not zero after reset");
-      if (dut->frame_rd_data != 0) bench.error("frame not zero after reset");
+      if (!marks_reset && dut->frame_rd_data != 0) bench.error("frame not zero after reset");
+      if (dut->marks_ready) bench.error("marks_ready high after reset");
       model.reset();
       gen.reset_streams();
       windows.clear();
       beats.clear();
       wbs.clear();
+      marks.clear();
+      loader.clear();
+      marks_before = false;
+      record_before = false;
       while (int(windows.size()) < phase.windows / 2) {
         gen.make_windows(int(gen.rng() % streams), &windows);
       }
-      for (const Window& w : windows) model.apply(w, &beats, &wbs);
+      for (const Window& w : windows) model.apply(w, &beats, &wbs, &marks);
       sent_owed = false;
       held_this_beat = false;
       sent_expected = 0;
@@ -433,12 +544,82 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       desc_sent = 1;
       bench.tick();
       dut->desc_valid = 0;
+      // The frame read register took the frames as they were before a one-cycle
+      // reset acted, so it is checked a cycle later
+      if (marks_reset && dut->frame_rd_data != 0) bench.error("frame not zero after reset");
       continue;
     }
 
     bool done = desc_sent == windows.size() && edge_window == windows.size() && beats.empty() &&
-                wbs.empty();
+                wbs.empty() && marks.empty() && !loader.active;
     if (done) break;
+
+    // Fold report: high two or three cycles after the end beat of a correlated
+    // X window is taken (the end beat can wait for the last fold write), until
+    // the cycle after the last mark read
+    bool marks_now = dut->marks_ready;
+    if (marks_now && !marks_before) {
+      if (marks.empty() || !marks.front().end_taken) {
+        bench.error("marks_ready rose with no correlated X window folded");
+      } else {
+        uint64_t after = bench.cycle - marks.front().end_cycle;
+        if (after < 2 || after > 3) {
+          char text[120];
+          snprintf(text, sizeof text, "marks_ready rose %llu cycles after the end beat",
+                   (unsigned long long)after);
+          bench.error(text);
+        }
+        loader.set = marks.front();
+        marks.pop_front();
+        loader.active = true;
+        loader.reading = false;
+        loader.next_layer = 0;
+        loader.every_two = gen.chance(50);
+        loader.wait = gen.chance(30) ? 0 : gen.pick(1, gen.chance(20) ? 60 : 6);
+        mark_count.sets++;
+      }
+    } else if (marks_now && !loader.active) {
+      bench.error("marks_ready still high after the last mark read");
+    } else if (!marks_now && loader.active) {
+      bench.error("marks_ready low before the last mark read");
+      loader.clear();
+    }
+    if (!marks_now && !marks.empty() && marks.front().end_taken &&
+        bench.cycle > marks.front().end_cycle + 3) {
+      bench.error("marks_ready did not rise after a correlated X window");
+      marks.pop_front();
+    }
+    marks_before = marks_now;
+
+    // Mark reads
+    dut->mark_rd_valid = 0;
+    dut->mark_rd_last = 0;
+    bool mark_read = false;
+    if (loader.active) {
+      if (!loader.reading) {
+        if (loader.wait == 0) {
+          loader.reading = true;
+          loader.gap = 0;
+        } else {
+          loader.wait--;
+        }
+      }
+      if (loader.reading) {
+        if (loader.gap == 0) {
+          mark_read = true;
+        } else {
+          loader.gap--;
+        }
+      }
+    }
+    if (mark_read) {
+      bool last = loader.next_layer == loader.set.layers - 1;
+      dut->mark_rd_valid = 1;
+      dut->mark_rd_layer = loader.next_layer;
+      dut->mark_rd_last = last;
+      mark_cycles.push_back(bench.cycle);
+      mark_count.reads++;
+    }
 
     // Descriptor source
     if (desc_sent < windows.size() && gen.chance(60)) {
@@ -490,6 +671,42 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     dut->frame_rd_word = gen.pick(0, 15);
     dut->eval();
 
+    // Mark data of the previous cycle's read
+    if (loader.compare_owed) {
+      int bad = 0;
+      if (!row_equal(dut, loader.set.rows[loader.compare_layer], &bad)) {
+        char text[160];
+        snprintf(text, sizeof text, "mark row of layer %d differs first at bit %d (seen %d)",
+                 loader.compare_layer, bad, int((dut->mark_rd_data[bad / 32] >> (bad % 32)) & 1));
+        bench.error(text);
+      }
+      for (uint8_t bit : loader.set.rows[loader.compare_layer]) {
+        if (bit) {
+          mark_count.nonzero_rows++;
+          break;
+        }
+      }
+      loader.compare_owed = false;
+    }
+    if (mark_read) {
+      if (!dut->marks_ready) bench.error("mark read while marks_ready is low");
+      if (dut->rec_valid && !dut->rec_ready) mark_count.reads_record_held++;
+      if (dut->rec_valid && dut->rec_ready) mark_count.reads_record_taken++;
+      loader.compare_owed = true;
+      loader.compare_layer = loader.next_layer;
+      if (loader.next_layer == loader.set.layers - 1) {
+        // The row is still compared in the next cycle
+        loader.active = false;
+        loader.reading = false;
+        loader.last_cycle = bench.cycle;
+        loader.any_last = true;
+      }
+      loader.next_layer++;
+      loader.gap = loader.every_two ? 1 : (gen.chance(10) ? gen.pick(2, 40) : gen.pick(1, 3));
+    }
+    if (record_before && !dut->rec_valid) mark_count.withdrawn++;
+    record_before = dut->rec_valid && !dut->rec_ready;
+
     // The sent pulse follows the TLAST transfer of a last-basis record by one cycle
     bool owed_round = int(dut->sent_stream) == sent_owed_stream && dut->sent_seq == sent_owed_seq;
     if (bool(dut->sent_valid) != sent_owed || (sent_owed && !owed_round)) {
@@ -502,7 +719,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     sent_seen += dut->sent_valid;
     sent_owed = false;
 
-    bool progress = false;
+    bool progress = mark_read;
     bool desc_taken = dut->desc_valid && dut->desc_ready;
     bool edge_taken = dut->edge_valid && dut->edge_ready;
     if (desc_sent > edge_window && !dut->busy && !desc_taken) {
@@ -512,10 +729,28 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
       desc_sent++;
       progress = true;
     }
+    // The window after a correlated X window starts only after its last mark
+    // read, and takes its first edge two cycles later at the earliest
+    if (dut->edge_valid && dut->marks_ready) mark_count.edges_held++;
+    if (edge_taken && (dut->marks_ready || loader.active ||
+                       (loader.any_last && bench.cycle <= loader.last_cycle + 1))) {
+      bench.error("edge taken while the marks of the previous window are kept");
+    }
     if (edge_taken) {
-      if (edge_index < windows[edge_window].edges.size()) {
+      const Window& w = windows[edge_window];
+      if (edge_index < w.edges.size()) {
         edge_index++;
       } else {
+        if (w.corr && w.basis == 0) {
+          // Mark sets are in window order, so this window's is the oldest not yet taken
+          for (MarkSet& set : marks) {
+            if (!set.end_taken) {
+              set.end_taken = true;
+              set.end_cycle = bench.cycle;
+              break;
+            }
+          }
+        }
         edge_window++;
         edge_index = 0;
       }
@@ -566,16 +801,24 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
               rate.d17_cycles += span;
             }
           }
+          // With tready high a mark read costs the window's beats at most one
+          // cycle, whether it withdraws a record or delays the next one
+          uint64_t reads = 0;
+          for (uint64_t c : mark_cycles) reads += c + 2 >= window_begin && c <= bench.cycle;
           if (span != uint64_t(window_beats)) {
             rate.slow_windows++;
-            if (phase.full_rate) {
-              char text[160];
+            if (phase.full_rate && span > uint64_t(window_beats) + reads) {
+              char text[200];
               snprintf(text, sizeof text,
-                       "window of %d records and %d beats took %llu cycles with tready high",
-                       window_records, window_beats, (unsigned long long)span);
+                       "window of %d records and %d beats took %llu cycles with tready high "
+                       "and %llu mark reads",
+                       window_records, window_beats, (unsigned long long)span,
+                       (unsigned long long)reads);
               bench.error(text);
             }
           }
+          mark_count.span_reads += reads;
+          mark_count.span_extra += span - uint64_t(window_beats);
         }
         beats.pop_front();
       }
@@ -610,13 +853,16 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     if (desc_taken) dut->desc_valid = 0;
     if (edge_taken) dut->edge_valid = 0;
 
-    idle = progress ? 0 : idle + 1;
+    // A loader waiting for its first read counts as progress, so the
+    // watchdog only sees a unit that takes nothing
+    idle = (progress || loader.active) ? 0 : idle + 1;
     if (idle > 2000 + 300) {
       char text[200];
       snprintf(text, sizeof text,
                "watchdog: no progress (descriptors %zu/%zu, edge window %zu index %zu, beats "
-               "left %zu, write-backs left %zu)",
-               desc_sent, windows.size(), edge_window, edge_index, beats.size(), wbs.size());
+               "left %zu, write-backs left %zu, mark sets left %zu)",
+               desc_sent, windows.size(), edge_window, edge_index, beats.size(), wbs.size(),
+               marks.size());
       bench.error(text);
       return false;
     }
@@ -630,6 +876,7 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     dut->eval();
     if (bool(dut->sent_valid) != (c == 0 && sent_owed))
       bench.error("sent pulse wrong after the last beat");
+    if (dut->marks_ready) bench.error("marks_ready high with no correlated window left");
     sent_seen += dut->sent_valid;
     bench.tick();
   }
@@ -685,6 +932,22 @@ bool run_phase(Bench& bench, Generator& gen, Model& model, const Phase& phase) {
     }
     if (rate.windows == 0) bench.error("full-rate phase measured no window");
   }
+  if (phase.corr_pct > 0) {
+    printf("  marks: %llu sets, %llu reads (%llu rows not zero), %llu with a record held, "
+           "%llu with a record taken, %llu records withdrawn, %llu cycles of edges held\n",
+           (unsigned long long)mark_count.sets, (unsigned long long)mark_count.reads,
+           (unsigned long long)mark_count.nonzero_rows,
+           (unsigned long long)mark_count.reads_record_held,
+           (unsigned long long)mark_count.reads_record_taken,
+           (unsigned long long)mark_count.withdrawn, (unsigned long long)mark_count.edges_held);
+    if (phase.full_rate) {
+      printf("  full rate: %llu cycles beyond one per beat against %llu mark reads in the "
+             "windows' spans\n",
+             (unsigned long long)mark_count.span_extra, (unsigned long long)mark_count.span_reads);
+    }
+    if (mark_count.sets == 0) bench.error("correlated phase read no marks");
+    if (phase.reset_in_marks && !did_reset) bench.error("no reset among the mark reads");
+  }
   return bench.errors == 0;
 }
 
@@ -696,8 +959,7 @@ int main(int argc, char** argv) {
     std::string arg = argv[k];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
   }
-  Bench bench;
-  bench.context->commandArgs(argc, argv);
+  Bench bench(argc, argv);
   Generator gen(seed);
   Model model;
   model.reset();
@@ -709,6 +971,8 @@ int main(int argc, char** argv) {
   dut->edge_valid = 0;
   dut->wb_ready = 0;
   dut->m_axis_tready = 0;
+  dut->mark_rd_valid = 0;
+  dut->mark_rd_last = 0;
   dut->eval();
   for (int c = 0; c < 4; c++) bench.tick();
   dut->rst_n = 1;
@@ -722,6 +986,13 @@ int main(int argc, char** argv) {
       {"full rate, small", false, 120, 100, 100, 100, -1, true, false},
       {"full rate, large", true, 80, 100, 100, 100, -1, true, false},
       {"held at sent records", false, 40, 80, 80, 80, -1, false, true},
+      {"correlated, free", false, 120, 100, 100, 100, -1, false, false, 60},
+      {"correlated, held", false, 120, 40, 50, 80, -1, false, false, 60},
+      {"correlated, large", true, 80, 60, 60, 80, -1, false, false, 60},
+      {"correlated, full rate", false, 120, 100, 100, 100, -1, true, false, 60},
+      {"correlated, sent held", false, 40, 80, 80, 80, -1, false, true, 60},
+      {"correlated, reset", false, 120, 60, 60, 80, -1, false, false, 60, true},
+      {"after reset, correlated", true, 60, 70, 70, 90, -1, false, false, 60},
   };
   bool ok = true;
   for (const Phase& phase : phases) {

@@ -21,6 +21,7 @@ module kuf_commit_checker #(
     input logic                     desc_first_of_run,
     input logic [  `KUF_DIST_W-1:0] desc_distance,
     input logic                     desc_logical,
+    input logic                     desc_corr,
 
     input logic                          edge_valid,
     input logic                          edge_ready,
@@ -50,6 +51,12 @@ module kuf_commit_checker #(
     input logic                                         rec_flip,
     input logic                                         rec_obs,
 
+    input logic                                         mark_rd_valid,
+    input logic [                     `KUF_LAYER_W-1:0] mark_rd_layer,
+    input logic                                         mark_rd_last,
+    input logic [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] mark_rd_data,
+    input logic                                         marks_ready,
+
     input logic [                                               1:0] desc_count_reg,
     input logic                                                      window_start,
     input logic [                                 `KUF_STREAM_W-1:0] head_stream,
@@ -60,6 +67,15 @@ module kuf_commit_checker #(
     input logic                                                      head_final,
     input logic                                                      e1_valid_reg,
     input logic                                                      e1_end_reg,
+    input logic                                                      e1_advance,
+    input logic                                                      e1_keep,
+    input logic                                                      e2_valid_reg,
+    input logic                                                      edges_done,
+    input logic                                                      read_due,
+    input logic                                                      ram_ce,
+    input logic                                                      ram_we,
+    input logic [                 $clog2(`KUF_SIZE_LAYERS(MAX_WINDOW))-1:0] ram_addr,
+    input logic                                                      win_corr_reg,
     input logic                                                      e1_spatial,
     input logic                                                      e1_down,
     input logic [                                  `KUF_LAYER_W-1:0] e1_layer_reg,
@@ -76,6 +92,7 @@ module kuf_commit_checker #(
 );
 
   localparam DATA_BITS = `KUF_SIZE_DATA_BITS(MAX_DISTANCE);
+  localparam RAM_ADDR_W = $clog2(`KUF_SIZE_LAYERS(MAX_WINDOW));
 
   // Handshakes hold
   a_desc_hold :
@@ -83,7 +100,8 @@ module kuf_commit_checker #(
       desc_valid && !desc_ready |=> desc_valid &&
       $stable(
       {desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers,
-               desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical}
+               desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical,
+               desc_corr}
   ));
 
   a_edge_hold :
@@ -99,13 +117,49 @@ module kuf_commit_checker #(
       {wb_stream, wb_slot, wb_basis, wb_large, wb_none, wb_toggle}
   ));
 
+  // A record offered and not taken stays offered, unless a mark read in that
+  // cycle displaced its row. It then comes back once its row has been read
+  // again, and its fields never change until it is taken.
+  localparam REC_FIELDS_W = `KUF_STREAM_W + `KUF_SEQ_W + `KUF_DIST_W + DATA_BITS + 5;
+
+  logic [REC_FIELDS_W-1:0] rec_fields;
+  logic [REC_FIELDS_W-1:0] rec_fields_reg;
+  logic                    rec_owed_reg;
+
+  assign rec_fields = {
+    rec_stream,
+    rec_basis,
+    rec_last_basis,
+    rec_seq,
+    rec_logical,
+    rec_distance,
+    rec_mask,
+    rec_flip,
+    rec_obs
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_owed_reg <= 1'b0;
+    end else if (rec_valid && rec_ready) begin
+      rec_owed_reg <= 1'b0;
+    end else if (rec_valid) begin
+      rec_owed_reg <= 1'b1;
+      rec_fields_reg <= rec_fields;
+    end
+  end
+
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && !rec_ready |=> rec_valid &&
-      $stable(
-      {rec_stream, rec_basis, rec_last_basis, rec_seq, rec_logical, rec_distance, rec_mask,
-               rec_flip, rec_obs}
-  ));
+      rec_valid && !rec_ready && !mark_rd_valid |=> rec_valid);
+
+  a_rec_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_owed_reg |-> rec_fields == rec_fields_reg);
+
+  a_rec_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_owed_reg && !rec_valid && !mark_rd_valid |=> rec_valid);
 
   // Descriptor FIFO bounds
   a_desc_count :
@@ -219,6 +273,62 @@ module kuf_commit_checker #(
   c_restart_window :
   cover property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready && desc_first_of_run);
 
+  // Correlation needs basis both, so a correlated X window is never the last basis
+  a_corr_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_corr && desc_basis == `KUF_BASIS_X |-> !desc_last_basis);
+
+  // Marks are kept from the fold of a correlated X window's end beat to the
+  // last mark read
+  logic marks_end;
+  logic marks_kept_reg;
+
+  assign marks_end = edges_done && win_corr_reg && !win_z;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marks_kept_reg <= 1'b0;
+    end else if (marks_end) begin
+      marks_kept_reg <= 1'b1;
+    end else if (mark_rd_valid && mark_rd_last) begin
+      marks_kept_reg <= 1'b0;
+    end
+  end
+
+  a_marks_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) marks_ready == marks_kept_reg);
+
+  a_marks_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marks_end || marks_kept_reg || marks_ready |-> !(ram_ce && ram_we));
+
+  a_marks_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) marks_ready |-> !window_start);
+
+  a_mark_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_rd_valid |-> marks_ready);
+
+  a_mark_no_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid |-> !e2_valid_reg && !(e1_advance && e1_keep && !e1_end_reg));
+
+  a_mark_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid |-> ram_ce && !ram_we && ram_addr == mark_rd_layer[RAM_ADDR_W-1:0]);
+
+  a_mark_above_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid && mark_rd_layer >= win_commit_layers_reg |=> mark_rd_data == '0);
+
+  c_mark_meets_record :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_rd_valid && read_due);
+
+  c_mark_output_held :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_rd_valid && rec_valid && !rec_ready);
+
+  c_record_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_owed_reg && !rec_valid);
+
 endmodule
 
 bind kuf_commit kuf_commit_checker #(
@@ -239,6 +349,7 @@ bind kuf_commit kuf_commit_checker #(
     .desc_first_of_run    (desc_first_of_run),
     .desc_distance        (desc_distance),
     .desc_logical         (desc_logical),
+    .desc_corr            (desc_corr),
     .edge_valid           (edge_valid),
     .edge_ready           (edge_ready),
     .edge_end             (edge_end),
@@ -264,6 +375,11 @@ bind kuf_commit kuf_commit_checker #(
     .rec_mask             (rec_mask),
     .rec_flip             (rec_flip),
     .rec_obs              (rec_obs),
+    .mark_rd_valid        (mark_rd_valid),
+    .mark_rd_layer        (mark_rd_layer),
+    .mark_rd_last         (mark_rd_last),
+    .mark_rd_data         (mark_rd_data),
+    .marks_ready          (marks_ready),
     .desc_count_reg       (desc_count_reg),
     .window_start         (window_start),
     .head_stream          (head_stream),
@@ -274,6 +390,15 @@ bind kuf_commit kuf_commit_checker #(
     .head_final           (head_final),
     .e1_valid_reg         (e1_valid_reg),
     .e1_end_reg           (e1_end_reg),
+    .e1_advance           (e1_advance),
+    .e1_keep              (e1_keep),
+    .e2_valid_reg         (e2_valid_reg),
+    .edges_done           (edges_done),
+    .read_due             (read_due),
+    .ram_ce               (ram_ce),
+    .ram_we               (ram_we),
+    .ram_addr             (ram_addr),
+    .win_corr_reg         (win_corr_reg),
     .e1_spatial           (e1_spatial),
     .e1_down              (e1_down),
     .e1_layer_reg         (e1_layer_reg),

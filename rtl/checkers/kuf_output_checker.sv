@@ -13,6 +13,7 @@ module kuf_output_checker #(
     input logic [`KUF_STREAM_W-1:0] rec_stream,
     input logic                     rec_last_basis,
     input logic [   `KUF_SEQ_W-1:0] rec_seq,
+    input logic [$clog2(`KUF_MASK_BEATS_MAX+1)-1:0] beat_reg,
 
     input logic [     `KUF_AXIS_W-1:0] m_axis_tdata,
     input logic                        m_axis_tvalid,
@@ -184,6 +185,11 @@ module kuf_output_checker #(
   a_sent_reset :
   assert property (@(posedge clk) reset_edges != 0 |-> !sent_valid);
 
+  // A record withdrawn by a mark read after some of its beats have left
+  c_record_paused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready ##1 !rec_valid && beat_reg != '0);
+
   c_sent_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready && m_axis_tlast && taken_last_reg[0]);
@@ -200,6 +206,7 @@ bind kuf_output kuf_output_checker #(
     .rec_stream    (rec_stream),
     .rec_last_basis(rec_last_basis),
     .rec_seq       (rec_seq),
+    .beat_reg      (beat_reg),
     .m_axis_tdata  (m_axis_tdata),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),

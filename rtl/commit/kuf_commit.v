@@ -5,8 +5,9 @@
 // (read-modify-write, one edge every two cycles), and collect the commit-line
 // time edges as a tile-order toggle mask for the buffer write-back. After the
 // end beat we read the commit layers back in round order and offer one record
-// per round to the output. The mask stays on the RAM output while its record
-// waits, and the frame and observable are updated when the output takes it.
+// per round, whose mask stays on the RAM output until the output takes it. A
+// correlated X window keeps its rows until the loader has read them as marks,
+// and those reads take the RAM port ahead of the records.
 
 `include "kuf_defs.vh"
 
@@ -29,6 +30,7 @@ module kuf_commit #(
     input  wire                     desc_first_of_run,
     input  wire [  `KUF_DIST_W-1:0] desc_distance,
     input  wire                     desc_logical,
+    input  wire                     desc_corr,
 
     input  wire                          edge_valid,
     output wire                          edge_ready,
@@ -57,6 +59,12 @@ module kuf_commit #(
     output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] rec_mask,
     output wire                                         rec_flip,
     output wire                                         rec_obs,
+
+    input  wire                                         mark_rd_valid,
+    input  wire [                     `KUF_LAYER_W-1:0] mark_rd_layer,
+    input  wire                                         mark_rd_last,
+    output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] mark_rd_data,
+    output wire                                         marks_ready,
 
     input  wire [                      `KUF_STREAM_W-1:0] frame_rd_stream,
     input  wire                                           frame_rd_pauli,
@@ -91,7 +99,7 @@ module kuf_commit #(
   localparam READ_PAD = READ_W * (1 << WORD_SEL_W);
   localparam RAM_ADDR_W = $clog2(LAYERS);
   localparam BASIS_W = `KUF_BASIS_W;
-  localparam DESC_W = STREAM_W + BASIS_W + SEQ_W + 2 * LAYER_W + 4 + DIST_W;
+  localparam DESC_W = STREAM_W + BASIS_W + SEQ_W + 2 * LAYER_W + 5 + DIST_W;
 
   // Row and slot of every tile code, for slot counts that are not a power of two
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,6 +158,7 @@ module kuf_commit #(
     desc_final,
     desc_first_of_run,
     desc_logical,
+    desc_corr,
     desc_distance
   };
   assign desc_head = desc_mem_reg[desc_read_ptr_reg];
@@ -186,6 +195,7 @@ module kuf_commit #(
   wire                head_final;
   wire                head_first_of_run;
   wire                head_logical;
+  wire                head_corr;
   wire [  DIST_W-1:0] head_distance;
 
   assign {
@@ -198,6 +208,7 @@ module kuf_commit #(
     head_final,
     head_first_of_run,
     head_logical,
+    head_corr,
     head_distance
   } = desc_head;
 
@@ -213,6 +224,7 @@ module kuf_commit #(
   reg                 win_final_reg;
   reg                 win_restart_reg;
   reg                 win_logical_reg;
+  reg                 win_corr_reg;
   reg  [  DIST_W-1:0] win_distance_reg;
 
   // Run start tracking
@@ -242,9 +254,14 @@ module kuf_commit #(
   reg [     LAYER_W-1:0] read_next_reg;
   reg [     LAYER_W-1:0] read_layer_reg;
   reg                    rec_valid_reg;
+  reg                    rec_withdrawn_reg;
   reg                    rec_written_reg;
+  reg                    row_written_reg;
   reg [       SEQ_W-1:0] rec_seq_reg;
   reg                    rec_flip_reg;
+
+  // Marks of a correlated X window
+  reg                    marks_ready_reg;
 
   // Write-back request
   reg                    wb_valid_reg;
@@ -310,16 +327,20 @@ module kuf_commit #(
   wire [LAYERS-1:0] e1_layer_bit;
   wire [LAYERS-1:0] e2_layer_bit;
   wire [LAYERS-1:0] read_next_bit;
+  wire [LAYERS-1:0] mark_layer_bit;
   wire [ TILES-1:0] e1_tile_bit;
   wire              e2_written;
   wire              read_written;
+  wire              mark_written;
 
   assign e1_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e1_layer_reg;
   assign e2_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << e2_layer_reg;
   assign read_next_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << read_next_reg;
+  assign mark_layer_bit = {{(LAYERS - 1) {1'b0}}, 1'b1} << mark_rd_layer;
   assign e1_tile_bit = {{(TILES - 1) {1'b0}}, 1'b1} << e1_tile_reg;
   assign e2_written = |(layer_written_reg & e2_layer_bit);
   assign read_written = |(layer_written_reg & read_next_bit);
+  assign mark_written = |(layer_written_reg & mark_layer_bit);
 
   // Mask RAM port
   reg                   ram_ce;
@@ -328,17 +349,28 @@ module kuf_commit #(
   wire [ DATA_BITS-1:0] ram_rdata;
   wire [ DATA_BITS-1:0] ram_old;
   wire [ DATA_BITS-1:0] ram_wdata;
+  wire [ DATA_BITS-1:0] row_mask;
+  wire                  read_due;
   wire                  read_issue;
+  wire                  rec_reread;
   wire                  rec_fire;
 
-  assign read_issue = (state_reg == ST_COMMIT) && (!rec_valid_reg || rec_fire) &&
+  // A mark read takes the port in the cycle it is given. A record read due
+  // then waits a cycle, and a withdrawn record's row is read again in the
+  // first cycle without a mark read.
+  assign read_due = (state_reg == ST_COMMIT) && (!rec_valid_reg || rec_fire) &&
       (read_next_reg != win_commit_layers_reg);
+  assign read_issue = read_due && !mark_rd_valid;
+  assign rec_reread = rec_withdrawn_reg && !mark_rd_valid;
 
   always @(*) begin
     ram_ce   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = e1_layer_reg[RAM_ADDR_W-1:0];
-    if (e2_valid_reg) begin
+    if (mark_rd_valid) begin
+      ram_ce   = 1'b1;
+      ram_addr = mark_rd_layer[RAM_ADDR_W-1:0];
+    end else if (e2_valid_reg) begin
       ram_ce   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = e2_layer_reg[RAM_ADDR_W-1:0];
@@ -347,11 +379,17 @@ module kuf_commit #(
     end else if (read_issue) begin
       ram_ce   = 1'b1;
       ram_addr = read_next_reg[RAM_ADDR_W-1:0];
+    end else if (rec_reread) begin
+      ram_ce   = 1'b1;
+      ram_addr = read_layer_reg[RAM_ADDR_W-1:0];
     end
   end
 
   assign ram_old   = e2_written ? ram_rdata : {DATA_BITS{1'b0}};
   assign ram_wdata = ram_old ^ ({{(DATA_BITS - 1) {1'b0}}, 1'b1} << e2_index_reg);
+
+  // Unwritten rows read as zero, which stands in for clearing the RAM
+  assign row_mask  = row_written_reg ? ram_rdata : {DATA_BITS{1'b0}};
 
   kuf_ram_sp #(
       .DEPTH(LAYERS),
@@ -372,10 +410,10 @@ module kuf_commit #(
   wire read_last;
 
   assign window_start = (state_reg == ST_IDLE) && (desc_count_reg != 2'd0) && !rec_valid_reg &&
-      !wb_valid_reg;
+      !wb_valid_reg && !marks_ready_reg;
   assign desc_pop = window_start;
   assign edges_done = (state_reg == ST_EDGES) && e1_advance && e1_end_reg;
-  assign rec_fire = rec_valid_reg && rec_ready;
+  assign rec_fire = rec_valid && rec_ready;
   assign wb_fire = wb_valid_reg && wb_ready;
   assign read_last = (state_reg == ST_COMMIT) && !rec_valid_reg &&
       (read_next_reg == win_commit_layers_reg);
@@ -418,6 +456,7 @@ module kuf_commit #(
       win_commit_layers_reg <= head_commit_layers;
       win_final_reg <= head_final;
       win_logical_reg <= head_logical;
+      win_corr_reg <= head_corr;
       win_distance_reg <= head_distance;
     end
   end
@@ -547,7 +586,7 @@ module kuf_commit #(
   assign update_pauli = !win_z;
   assign restart_pending = (read_layer_reg == {LAYER_W{1'b0}}) && win_restart_reg;
   assign restart_now = rec_fire && restart_pending;
-  assign update_mask = rec_written_reg ? ram_rdata : {DATA_BITS{1'b0}};
+  assign update_mask = row_mask;
   assign update_flip = rec_flip_reg;
   assign obs_old = win_z ?
       (obs_z_valid_reg[win_stream_reg] && obs_z_reg[win_stream_reg]) :
@@ -682,12 +721,48 @@ module kuf_commit #(
     end
   end
 
+  // A record's row can be displaced by a mark read, so the written flag on
+  // the RAM output follows every read and the record keeps its own copy.
   always @(posedge clk) begin
     if (read_issue) begin
       rec_written_reg <= read_written;
       rec_flip_reg <= |(layer_flip_reg & read_next_bit);
     end
   end
+
+  always @(posedge clk) begin
+    if (mark_rd_valid) begin
+      row_written_reg <= mark_written;
+    end else if (read_issue) begin
+      row_written_reg <= read_written;
+    end else if (rec_reread) begin
+      row_written_reg <= rec_written_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_withdrawn_reg <= 1'b0;
+    end else if (mark_rd_valid && rec_valid_reg && !rec_fire) begin
+      rec_withdrawn_reg <= 1'b1;
+    end else if (rec_reread) begin
+      rec_withdrawn_reg <= 1'b0;
+    end
+  end
+
+  // Fold report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      marks_ready_reg <= 1'b0;
+    end else if (edges_done && win_corr_reg && !win_z) begin
+      marks_ready_reg <= 1'b1;
+    end else if (mark_rd_valid && mark_rd_last) begin
+      marks_ready_reg <= 1'b0;
+    end
+  end
+
+  assign marks_ready  = marks_ready_reg;
+  assign mark_rd_data = row_mask;
 
   // Records leave in round order, so the sequence number counts up from the
   // window's first round instead of adding the layer in the read cycle.
@@ -699,10 +774,11 @@ module kuf_commit #(
     end
   end
 
-  // The mask RAM holds its read data until the next read, and the next read
-  // is issued only in the cycle the output takes the record, so the record
-  // mask is taken from the RAM.
-  assign rec_valid = rec_valid_reg;
+  // The mask RAM holds its read data until the next read. A record read is
+  // issued only in the cycle the output takes the record, and a mark read
+  // withdraws the record until its row is read again, so the record mask is
+  // taken from the RAM.
+  assign rec_valid = rec_valid_reg && !rec_withdrawn_reg;
   assign rec_stream = win_stream_reg;
   assign rec_basis = win_z;
   assign rec_last_basis = win_last_basis_reg;
