@@ -11,7 +11,9 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vkuf_window_manager.h"
@@ -59,6 +61,7 @@ struct Epoch {
   bool erasure = false;
   bool logical = false;
   uint32_t weights = kUnitWeights;
+  bool corr = false;
 };
 
 struct Round {
@@ -85,6 +88,7 @@ struct Window {
   bool final_window, first_of_run;
   int distance;
   bool logical, last_basis;
+  bool corr;
 };
 
 struct Activity {
@@ -102,6 +106,26 @@ int tile_of(int r, int m) { return r * kSlots + m; }
 bool tile_in_code(int t, int d) {
   int r = t / kSlots, m = t % kSlots;
   return r <= d && m <= (d - 3) / 2;
+}
+
+// Boundary qubit pairs of the X plaquettes (i, 1), i odd, and (i, d - 1), i
+// even, as physical indices r * d + c
+std::vector<std::pair<int, int>> boundary_pairs(int d) {
+  std::vector<std::pair<int, int>> pairs;
+  for (int i = 1; i < d; ++i) {
+    if (i % 2 == 1 && i <= d - 2) pairs.push_back({(i - 1) * d, i * d});
+    if (i % 2 == 0) pairs.push_back({(i - 1) * d + d - 1, i * d + d - 1});
+  }
+  return pairs;
+}
+
+// Marks of one layer with every boundary pair marked in full once either qubit is
+std::vector<uint8_t> widen(const std::vector<uint8_t>& marks, int d) {
+  std::vector<uint8_t> wide = marks;
+  for (const auto& pair : boundary_pairs(d)) {
+    if (marks[pair.first] || marks[pair.second]) wide[pair.first] = wide[pair.second] = 1;
+  }
+  return wide;
 }
 
 class Bench {
@@ -158,6 +182,8 @@ class Bench {
   bool require_weights = false;      // weighted, split-basis and weights-only windows must be seen
 
   int required_load_classes = 0;     // bit c: a window of load class c must be seen
+  int fold_delay_max = 40;           // cycles from the X peel's end to the fold report
+  bool require_corr = false;         // correlated windows and their corner cases must be seen
 
   int errors = 0;
 
@@ -194,6 +220,9 @@ class Bench {
   std::string name_;
   uint32_t seed_;
   uint64_t cycle_ = 0;
+  // Marks and the fold report draw from their own generator, so the other
+  // stimulus of a scenario is the same with or without them
+  std::mt19937_64 mark_rng_{seed_ ^ 0x5bd1e995u};
 
   // Buffer
   std::vector<std::vector<uint32_t>> buffer_;
@@ -353,6 +382,31 @@ class Bench {
   int windows_ = 0;
   int decodes_ = 0;
 
+  // Commit stand-in for correlated windows: the marks of the X window, its
+  // fold report and the mark read port
+  bool corr_scenario_ = false;
+  bool corr_x_peel_ = false;        // the engine runs the X basis of a correlated window
+  bool corr_z_next_ = false;        // the next LOAD is the Z basis of that window
+  bool corr_z_load_ = false;        // the window being loaded or decoded is such a Z basis
+  bool fold_pending_ = false;
+  uint64_t fold_at_ = 0;
+  uint64_t fold_cycle_ = 0;
+  uint64_t x_peel_end_ = 0;
+  bool marks_ready_ = false;
+  bool marks_ready_before_ = false;  // marks_ready of the cycle before
+  bool marks_drop_ = false;
+  std::vector<std::vector<uint8_t>> marks_;         // per layer, physical r * d + c
+  std::vector<std::vector<uint8_t>> window_marks_;  // those of the Z basis being decoded
+  int mark_next_ = 0;
+  bool mark_answer_ = false;
+  int mark_answer_layer_ = 0;
+  int corr_z_windows_[2] = {};  // erasure off, on
+  std::set<int> corr_distances_;
+  int mark_reads_ = 0;
+  int fold_limited_ = 0;  // Z LOADs that waited in the write-back wait for the fold report
+  int later_loads_ = 0;   // Z LOADs later than the fold report
+  int left_single_ = 0, right_single_ = 0, marked_flagged_ = 0;
+
   // First windows of the first runs
   int first_layers_[kStreams] = {};
   bool first_final_[kStreams] = {};
@@ -376,6 +430,87 @@ class Bench {
 
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
   int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  double mark_uniform() { return std::uniform_real_distribution<double>(0, 1)(mark_rng_); }
+  int mark_pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(mark_rng_); }
+
+  // Mask rows the X decode of a correlated window leaves: some rows never
+  // written, and none at or above the commit layers
+  void make_marks(const Window& w) {
+    const int d = w.distance;
+    const double densities[3] = {0.03, 0.1, 0.3};
+    const double density = densities[mark_pick(0, 2)];
+    marks_.assign(w.layers, std::vector<uint8_t>(d * d, 0));
+    for (int l = 0; l < w.commit; ++l) {
+      if (mark_uniform() < 0.15) continue;
+      for (int n = 0; n < d * d; ++n) marks_[l][n] = mark_uniform() < density;
+    }
+    corr_x_peel_ = true;
+  }
+
+  // Commit stand-in: fold report and mark read answers, and noise on the
+  // read data in every cycle without an answer. With no correlated epoch in
+  // the scenario the fold report is noise too, which no window may follow.
+  void drive_marks() {
+    if (marks_drop_) {
+      marks_ready_ = false;
+      marks_drop_ = false;
+    }
+    if (fold_pending_ && cycle_ >= fold_at_) {
+      marks_ready_ = true;
+      fold_pending_ = false;
+      fold_cycle_ = cycle_;
+    }
+    if (!corr_scenario_) marks_ready_ = mark_rng_() & 1;
+    dut_->marks_ready = marks_ready_;
+    // The word above the top bit stays clean, as the model expects of its inputs
+    for (int w = 0; w < (kDataBits + 31) / 32; ++w) dut_->mark_rd_data[w] = (uint32_t)mark_rng_();
+    dut_->mark_rd_data[kDataBits / 32] &= (1u << (kDataBits % 32)) - 1;
+    if (mark_answer_) {
+      const std::vector<uint8_t>& row = window_marks_.at(mark_answer_layer_);
+      for (int w = 0; w < (kDataBits + 31) / 32; ++w) dut_->mark_rd_data[w] = 0;
+      for (int n = 0; n < (int)row.size(); ++n)
+        if (row[n]) dut_->mark_rd_data[n / 32] |= 1u << (n % 32);
+    }
+  }
+
+  // A mark read comes with the acceptance of its layer's last buffer row
+  void check_mark_read() {
+    bool answer = false;
+    if (!dut_->mark_rd_valid) {
+      if (dut_->mark_rd_last) fail("mark_rd_last without a mark read");
+      mark_answer_ = false;
+      return;
+    }
+    const int layer = dut_->mark_rd_layer;
+    mark_reads_++;
+    if (!corr_z_load_ || phase_ != Phase::Load) {
+      fail("mark read of layer " + std::to_string(layer) +
+           " outside the Z LOAD of a correlated window");
+    } else {
+      if (!marks_ready_) fail("mark read without the fold report");
+      if (layer != mark_next_)
+        fail("mark read of layer " + std::to_string(layer) + ", want " + std::to_string(mark_next_));
+      const bool last = layer == cfg_layers_ - 1;
+      if ((bool)dut_->mark_rd_last != last)
+        fail("mark_rd_last " + std::to_string(dut_->mark_rd_last) + " at layer " +
+             std::to_string(layer) + " of " + std::to_string(cfg_layers_));
+      const int s = dut_->desc_stream;
+      const uint32_t first = dut_->desc_first_seq;
+      const bool erasure = epochs[rounds_[s].at(first).epoch].erasure;
+      const int slot = (first + layer) % kSlotsPerStream;
+      const int want = cfg_distance_ > kSmallDistMax ? 4 * slot + (erasure ? 2 : 1)
+                                                      : s * kSlotsPerStream + slot;
+      if (!(dut_->br_valid && dut_->br_ready) || (int)dut_->br_addr != want)
+        fail("mark read of layer " + std::to_string(layer) + " not with its last buffer row");
+      if (layer < (int)window_marks_.size()) {
+        answer = true;
+        mark_answer_layer_ = layer;
+      }
+      mark_next_ = layer + 1;
+      if (dut_->mark_rd_last) marks_drop_ = true;
+    }
+    mark_answer_ = answer;
+  }
 
   // Bits of wide ports
   static bool get_bit(const uint32_t* words, int bit) { return (words[bit / 32] >> (bit % 32)) & 1; }
@@ -393,6 +528,7 @@ class Bench {
   }
 
   void reset() {
+    for (const Epoch& set : settings) corr_scenario_ = corr_scenario_ || set.corr;
     for (int e = 0; e < 4; ++e) epochs[e] = settings[0];
     newest_epoch_ = 0;
     dut_->rst_n = 0;
@@ -444,6 +580,8 @@ class Bench {
     dut_->token_root = 0;
     dut_->cpl_active = 0;
     dut_->cpl_odd = 0;
+    dut_->marks_ready = 0;
+    for (int w = 0; w < (kDataBits + 31) / 32; ++w) dut_->mark_rd_data[w] = 0;
     drive_epoch();
   }
 
@@ -455,6 +593,7 @@ class Bench {
     dut_->epoch_codecap = e.codecap;
     dut_->epoch_erasure = e.erasure;
     dut_->epoch_logical = e.logical;
+    dut_->epoch_corr = e.corr;
     dut_->epoch_weights = e.weights;
   }
 
@@ -593,17 +732,29 @@ class Bench {
     }
   }
 
-  // Expected images of one layer
+  // Expected images of one layer. The Z basis of a correlated window takes
+  // the widened marks of the layer as well.
   void expected_images(const Window& w, int layer, std::vector<uint8_t>& defect,
                        std::vector<uint8_t>& erasure) {
     const Round& r = rounds_[w.stream].at(w.first + layer);
     int d = w.distance;
     defect = (w.basis == kBasisZ) ? r.z_events : r.x_events;
     erasure.assign(kDataBits, 0);
-    if (!epochs[r.epoch].erasure) return;
+    const bool flags = epochs[r.epoch].erasure;
+    const bool marked = w.corr && w.basis == kBasisZ;
+    if (!flags && !marked) return;
+    std::vector<uint8_t> wide(d * d, 0);
+    if (marked) wide = widen(window_marks_.at(layer), d);
     for (int rr = 0; rr < d; ++rr)
       for (int c = 0; c < d; ++c) {
-        bool value = r.erasures[rr * kDataCols + c];
+        bool flag = flags && r.erasures[rr * kDataCols + c];
+        bool mark = wide[rr * d + c];
+        if (marked) {
+          left_single_ += c == 0 && mark && !window_marks_[layer][rr * d + c];
+          right_single_ += c == d - 1 && mark && !window_marks_[layer][rr * d + c];
+          marked_flagged_ += flag && mark;
+        }
+        bool value = flag || mark;
         int a = rr, b = c;
         if (w.basis == kBasisZ) {
           a = d - 1 - c;
@@ -636,6 +787,7 @@ class Bench {
     w.first_of_run = fresh_[s];
     w.basis = (e.basis == kBasisZ) ? kBasisZ : kBasisX;
     w.last_basis = e.basis != kBasisBoth;
+    w.corr = e.corr;
     race_allowed = false;
     if (found >= 0) {
       w.layers = found + 1;
@@ -661,16 +813,16 @@ class Bench {
     return a.stream == b.stream && a.basis == b.basis && a.first == b.first &&
            a.layers == b.layers && a.commit == b.commit && a.final_window == b.final_window &&
            a.first_of_run == b.first_of_run && a.distance == b.distance &&
-           a.logical == b.logical && a.last_basis == b.last_basis;
+           a.logical == b.logical && a.last_basis == b.last_basis && a.corr == b.corr;
   }
 
   std::string describe(const Window& w) {
     char text[200];
     std::snprintf(text, sizeof text,
                   "stream %d basis %d first %u layers %d commit %d final %d fresh %d d %d log %d "
-                  "last %d",
+                  "last %d corr %d",
                   w.stream, w.basis, w.first, w.layers, w.commit, w.final_window,
-                  w.first_of_run, w.distance, w.logical, w.last_basis);
+                  w.first_of_run, w.distance, w.logical, w.last_basis, w.corr);
     return text;
   }
 
@@ -686,6 +838,7 @@ class Bench {
     got.distance = dut_->desc_distance;
     got.logical = dut_->desc_logical;
     got.last_basis = dut_->desc_last_basis;
+    got.corr = dut_->desc_corr;
     int s = got.stream;
     if (s >= streams) {
       fail("descriptor for an unused stream");
@@ -758,6 +911,17 @@ class Bench {
         weights_only_changes_++;
       last_setting_[s] = a;
       last_setting_valid_[s] = true;
+    }
+    // Marks of a correlated X window; the Z basis has read one per layer
+    if (got.corr && got.basis == kBasisX) make_marks(got);
+    if (got.corr && got.basis == kBasisZ) {
+      if (!corr_z_load_) fail("Z descriptor of a correlated window without its marked LOAD");
+      if (mark_next_ != got.layers)
+        fail(std::to_string(mark_next_) + " mark reads for " + std::to_string(got.layers) + " layers");
+      corr_z_windows_[epochs[rounds_[s].at(got.first).epoch].erasure ? 1 : 0]++;
+      corr_distances_.insert(got.distance);
+    } else if (corr_z_load_) {
+      fail("marked LOAD for a window other than the Z basis of a correlated window");
     }
     // Loaded layers
     if ((int)beats_.size() != got.layers) {
@@ -864,6 +1028,16 @@ class Bench {
     switch (code) {
       case kCmdLoad:
         if (phase_ != Phase::Idle) fail("LOAD while a window is open");
+        corr_z_load_ = corr_z_next_;
+        corr_z_next_ = false;
+        mark_next_ = 0;
+        if (corr_z_load_) {
+          if (!marks_ready_before_) fail("Z LOAD of a correlated window before the fold report");
+          if (!dut_->cfg_basis) fail("LOAD after a correlated X window is not its Z basis");
+          window_marks_ = marks_;
+          fold_limited_ += fold_cycle_ + 1 == now && fold_cycle_ > x_peel_end_ + 1;
+          later_loads_ += fold_cycle_ + 1 < now;
+        }
         phase_ = Phase::Load;
         load_cycle_ = now;
         beats_.clear();
@@ -928,6 +1102,7 @@ class Bench {
     uint64_t now = cycle_;
     // Inputs of this cycle
     set_inputs_for_cycle(now);
+    drive_marks();
     settle();
 
     // Peel pass-through is combinational
@@ -1053,6 +1228,7 @@ class Bench {
     if (dut_->br_valid && dut_->br_ready) {
       if (dut_->cfg_distance > kSmallDistMax && (dut_->br_addr & 3) == 3)
         fail("loader read the unused row 3 of slot " + std::to_string(dut_->br_addr >> 2));
+      if (corr_z_next_ && !marks_ready_) fail("buffer read for a correlated Z basis before the fold report");
       rdata_ = buffer_[dut_->br_addr];
       next_valid = true;
     }
@@ -1131,6 +1307,8 @@ class Bench {
       last_beat_cycle_ = now;
     }
     if (dut_->cmd_valid) on_command(dut_->cmd_code);
+    // The first mark read can come in the cycle the LOAD command leaves
+    check_mark_read();
     if (phase_ != Phase::Idle && phase_ != Phase::Load) {
       if (dut_->cfg_layers != cfg_layers_ || dut_->cfg_distance != cfg_distance_ ||
           dut_->cfg_basis != cfg_basis_ || dut_->cfg_weights != cfg_weights_)
@@ -1156,6 +1334,13 @@ class Bench {
       }
     }
     if (peel_running_ && dut_->peel_done) {
+      if (corr_x_peel_) {
+        corr_x_peel_ = false;
+        corr_z_next_ = true;
+        x_peel_end_ = now;
+        fold_pending_ = true;
+        fold_at_ = now + (mark_uniform() < 0.3 ? 1 : mark_pick(1, fold_delay_max));
+      }
       peel_running_ = false;
       contact_planned_ = false;
       expect_stat_ = true;
@@ -1208,6 +1393,8 @@ class Bench {
     sent_epoch_previous_ = sent_now_ ? rounds_[sent_record_.stream].at(sent_record_.seq).epoch : -1;
     if (dut_->rnd_valid) carried_[dut_->rnd_epoch]++;
 
+    marks_ready_before_ = dut_->marks_ready;
+
     // Stagger shown
     track_notices(now);
     for (int s = 0; s < streams; ++s) {
@@ -1258,6 +1445,21 @@ class Bench {
     if (require_weights &&
         (weighted_windows_ == 0 || split_basis_windows_ == 0 || weights_only_changes_ == 0))
       fail("weighted windows, Z weights or a change of weights alone not seen");
+    if (corr_scenario_) {
+      std::string distances;
+      for (int d : corr_distances_) distances += " " + std::to_string(d);
+      std::printf("[%s seed %u] correlated Z decodes: %d with erasure off, %d with erasure on, "
+                  "distances%s; %d mark reads; %d LOADs held to the fold report, %d later than "
+                  "it; widened-only marks %d left, %d right; %d marked qubits also flagged\n",
+                  name_.c_str(), seed_, corr_z_windows_[0], corr_z_windows_[1],
+                  distances.c_str(), mark_reads_, fold_limited_, later_loads_, left_single_,
+                  right_single_, marked_flagged_);
+    }
+    if (require_corr && (corr_z_windows_[0] == 0 || corr_z_windows_[1] == 0 || fold_limited_ == 0 ||
+                         left_single_ == 0 || right_single_ == 0 || marked_flagged_ == 0))
+      fail("correlated decodes with and without erasure, a LOAD held to the fold report, "
+           "widening on both sides or a flagged marked qubit not seen");
+    if (!corr_scenario_ && mark_reads_ != 0) fail("mark reads in a scenario with no correlated epoch");
     if (hold_at_final && !hold_started_) fail("the output hold never found its final window");
     if (sent_hold_cycles > 0 && held_after_release_ == 0)
       fail("the held output never kept an epoch in use past the release of its rounds");
@@ -1387,6 +1589,48 @@ int run_large(uint32_t seed) {
   return bench.run();
 }
 
+int run_corr(uint32_t seed, int streams) {
+  // Correlated windows at distances 3 to 9, erasure on and off, between
+  // windows without correlation; one stream with slow write-backs makes some
+  // Z LOADs wait for the write-back rather than for the fold report
+  Bench bench(seed, "corr" + std::to_string(streams));
+  bench.settings = {{5, 10, kBasisBoth, false, true, false, pack_weights({7, 7, 4, 7}, {7, 7, 4, 7}), true},
+                    {3, 6, kBasisBoth, false, false, false, kUnitWeights, true},
+                    {9, 18, kBasisBoth, false, true, true, pack_weights({2, 2, 2, 2}, {6, 1, 7, 4}), true},
+                    {7, 14, kBasisBoth, true, false, false, kUnitWeights, true},
+                    {3, 4, kBasisBoth, false, true, false, kUnitWeights, true},
+                    {9, 18, kBasisBoth, false, false, false, kUnitWeights, false},
+                    {5, 8, kBasisX, false, true, false}};
+  bench.open_rate = 0.03;
+  bench.switch_rate = 0.7;
+  bench.streams = streams;
+  bench.rounds_per_stream = 200;
+  bench.max_run = 50;
+  bench.require_corr = true;
+  if (streams == 1) bench.wb_delay_max = 800;
+  return bench.run();
+}
+
+int run_corr_large(uint32_t seed) {
+  // Correlated windows of the large codes, distance 17 with its spill field among them
+  Bench bench(seed, "corr_large");
+  bench.settings = {{17, 34, kBasisBoth, false, true, false, pack_weights({4, 6, 2, 7}, {6, 4, 2, 7}), true},
+                    {17, 12, kBasisBoth, false, false, false, kUnitWeights, true},
+                    {13, 26, kBasisBoth, false, true, false, kUnitWeights, true},
+                    {11, 10, kBasisBoth, true, false, true, kUnitWeights, true},
+                    {15, 6, kBasisBoth, false, true, false, kUnitWeights, true},
+                    {17, 34, kBasisBoth, false, true, false, kUnitWeights, false}};
+  bench.open_rate = 0.02;
+  bench.switch_rate = 0.8;
+  bench.streams = 1;
+  bench.rounds_per_stream = 260;
+  bench.max_run = 120;
+  bench.mark_rate = 0.005;
+  bench.required_load_classes = 7;
+  bench.require_corr = true;
+  return bench.run();
+}
+
 int run_tokens(uint32_t seed) {
   // Every vertex ID once, back to back, in the first MERGE
   Bench bench(seed, "tokens");
@@ -1474,6 +1718,27 @@ int run_reset(uint32_t seed) {
   return errors;
 }
 
+int run_corr_reset(uint32_t seed) {
+  // Reset in the middle of correlated traffic, then correlated windows again
+  Bench first(seed, "corr_before_reset");
+  first.settings = {{9, 18, kBasisBoth, false, true, false, kUnitWeights, true},
+                    {5, 6, kBasisBoth, false, false, false, kUnitWeights, true}};
+  first.switch_rate = 0.5;
+  first.streams = 4;
+  first.rounds_per_stream = 400;
+  first.stop_after = 3000 + (seed % 7) * 701;
+  int errors = first.run();
+  Bench second(seed + 1, "corr_after_reset", first.dut());
+  second.settings = {{7, 14, kBasisBoth, false, true, false, kUnitWeights, true},
+                     {3, 2, kBasisBoth, false, false, false, kUnitWeights, true}};
+  second.switch_rate = 0.5;
+  second.streams = 3;
+  second.rounds_per_stream = 100;
+  second.notice_first_cycle = true;
+  errors += second.run();
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1481,12 +1746,22 @@ int main(int argc, char** argv) {
   uint32_t seeds = 3;
   if (argc > 1) seeds = static_cast<uint32_t>(std::atoi(argv[1]));
   int errors = 0;
+  // The specification's pairs at distance 3: {(0, 0), (1, 0)} and {(1, 2), (2, 2)}
+  const std::vector<std::pair<int, int>> pairs_d3 = {{0, 3}, {5, 8}};
+  if (boundary_pairs(3) != pairs_d3) {
+    std::printf("boundary pairs at distance 3 differ from the specification\n");
+    errors++;
+  }
   for (uint32_t seed = 1; seed <= seeds; ++seed) {
     errors += run_small(seed, 4);
     errors += run_small(100 + seed, 1);
     errors += run_large(200 + seed);
     errors += run_epoch_mix(700 + seed, 4);
+    errors += run_corr(800 + seed, 4);
+    errors += run_corr_large(900 + seed);
   }
+  errors += run_corr(850, 1);
+  errors += run_corr_reset(860);
   errors += run_reset(500);
   errors += run_reset(600);
   errors += run_tokens(300);

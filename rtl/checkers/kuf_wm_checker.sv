@@ -3,10 +3,11 @@
 `include "kuf_defs.vh"
 
 module kuf_wm_checker #(
-    parameter MAX_WINDOW = `KUF_MAX_WINDOW,
-    parameter CMD_DEPTH  = 4,
-    parameter PIPE_DEPTH = `KUF_TILE_PIPE_DEPTH,
-    parameter CPL_DEPTH  = 4
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
+    parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
+    parameter CMD_DEPTH    = 4,
+    parameter PIPE_DEPTH   = `KUF_TILE_PIPE_DEPTH,
+    parameter CPL_DEPTH    = 4
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -35,6 +36,7 @@ module kuf_wm_checker #(
     input wire [        `KUF_LAYER_W-1:0] desc_layers,
     input wire [        `KUF_LAYER_W-1:0] desc_commit_layers,
     input wire                            desc_final,
+    input wire                            desc_corr,
     input wire                            cmd_valid,
     input wire [          `KUF_CMD_W-1:0] cmd_code,
     input wire                            acc_valid,
@@ -50,8 +52,22 @@ module kuf_wm_checker #(
     input wire [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input wire [        `KUF_LAYER_W-1:0] cfg_layers,
     input wire                            loader_valid,
+    input wire                            loader_last,
     input wire                            peel_contact_valid,
-    input wire [        `KUF_LAYER_W-1:0] peel_contact_layer
+    input wire [        `KUF_LAYER_W-1:0] peel_contact_layer,
+    input wire [         `KUF_DIST_W-1:0] cfg_distance,
+    input wire                            wait_wb_clear,
+    input wire                            br_valid,
+    input wire                            br_ready,
+    input wire                            br_rdata_valid,
+    input wire                            mark_rd_valid,
+    input wire [        `KUF_LAYER_W-1:0] mark_rd_layer,
+    input wire                            mark_rd_last,
+    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] mark_rd_data,
+    input wire                            marks_ready,
+    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_row_flags,
+    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_layer_marks,
+    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_mark_flags
 );
 
   localparam STREAMS = `KUF_STREAMS;
@@ -364,13 +380,142 @@ module kuf_wm_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_code == `KUF_CMD_LOAD |-> weights_nonzero);
 
+  // Correlated windows. desc_corr and cfg_basis hold for the whole window
+  // basis, so together they mark the Z basis of a correlated window.
+  localparam DATA_COLS = MAX_DISTANCE;
+  localparam DATA_BITS = MAX_DISTANCE * MAX_DISTANCE;
+
+  wire z_of_corr = desc_corr && cfg_basis;
+  wire load_cmd = cmd_valid && cmd_code == `KUF_CMD_LOAD;
+
+  logic load_open;
+  logic [`KUF_LAYER_W:0] marks_read;
+  logic [`KUF_LAYER_W:0] marks_expected;
+  logic mark_answer;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_open   <= 1'b0;
+      marks_read  <= '0;
+      mark_answer <= 1'b0;
+    end else begin
+      if (load_cmd) begin
+        load_open <= 1'b1;
+      end else if (loader_last) begin
+        load_open <= 1'b0;
+      end
+      if (mark_rd_valid) begin
+        marks_read <= marks_expected + 1'b1;
+      end else if (load_cmd) begin
+        marks_read <= '0;
+      end
+      mark_answer <= mark_rd_valid;
+    end
+  end
+
+  // The first read can come in the cycle the LOAD command leaves
+  assign marks_expected = load_cmd ? '0 : marks_read;
+
+  z_load_after_fold_report :
+  assert property (@(posedge clk) disable iff (!rst_n) load_cmd && z_of_corr |-> $past(
+      marks_ready
+  ));
+
+  load_when_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_wb_clear && (!z_of_corr || marks_ready) |=> load_cmd);
+
+  mark_read_in_z_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid |-> z_of_corr && (load_open || load_cmd));
+
+  mark_read_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid |-> {1'b0, mark_rd_layer} == marks_expected);
+
+  mark_read_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_rd_valid |-> mark_rd_last == (mark_rd_layer == cfg_layers - 1'b1));
+
+  mark_last_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_rd_last |-> mark_rd_valid);
+
+  mark_read_every_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loader_last && z_of_corr |-> marks_read == {1'b0, cfg_layers});
+
+  mark_read_with_row :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_rd_valid |-> br_valid && br_ready);
+
+  // The commit unit counts on this spacing for its record reads
+  mark_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_rd_valid |=> !mark_rd_valid);
+
+  // Widened marks of the answered read: our own copy, from the physical order
+  // of the window distance to the array data stride
+  logic [DATA_BITS-1:0] widened;
+  logic left_single;
+  logic right_single;
+
+  always_comb begin
+    int d;
+    d = int'(cfg_distance);
+    widened = '0;
+    left_single = 1'b0;
+    right_single = 1'b0;
+    for (int r = 0; r < MAX_DISTANCE; r++) begin
+      for (int c = 0; c < MAX_DISTANCE; c++) begin
+        if (r < d && c < d) widened[r*DATA_COLS+c] = mark_rd_data[r*d+c];
+      end
+    end
+    for (int i = 1; i < MAX_DISTANCE; i++) begin
+      if (i % 2 == 1 && i <= d - 2) begin
+        if (mark_rd_data[(i-1)*d] || mark_rd_data[i*d]) begin
+          widened[(i-1)*DATA_COLS] = 1'b1;
+          widened[i*DATA_COLS] = 1'b1;
+        end
+        if (mark_rd_data[(i-1)*d] != mark_rd_data[i*d]) left_single = 1'b1;
+      end
+      if (i % 2 == 0 && i <= d - 1) begin
+        if (mark_rd_data[(i-1)*d+d-1] || mark_rd_data[i*d+d-1]) begin
+          widened[(i-1)*DATA_COLS+d-1] = 1'b1;
+          widened[i*DATA_COLS+d-1] = 1'b1;
+        end
+        if (mark_rd_data[(i-1)*d+d-1] != mark_rd_data[i*d+d-1]) right_single = 1'b1;
+      end
+    end
+  end
+
+  marks_widened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_answer |-> br_rdata_valid && loader_layer_marks == widened);
+
+  marks_only_when_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_rdata_valid && !mark_answer |-> loader_mark_flags == '0);
+
+  c_z_load_waits_for_fold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wait_wb_clear && z_of_corr && !marks_ready);
+
+  c_pair_widened_left :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_answer && left_single);
+
+  c_pair_widened_right :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_answer && right_single);
+
+  c_mark_on_erased_qubit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mark_answer && (loader_row_flags & loader_mark_flags) != '0);
+
 endmodule
 
 bind kuf_window_manager kuf_wm_checker #(
-    .MAX_WINDOW(MAX_WINDOW),
-    .CMD_DEPTH (CMD_DEPTH),
-    .PIPE_DEPTH(PIPE_DEPTH),
-    .CPL_DEPTH (CPL_DEPTH)
+    .MAX_DISTANCE(MAX_DISTANCE),
+    .MAX_WINDOW  (MAX_WINDOW),
+    .CMD_DEPTH   (CMD_DEPTH),
+    .PIPE_DEPTH  (PIPE_DEPTH),
+    .CPL_DEPTH   (CPL_DEPTH)
 ) u_wm_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -399,6 +544,7 @@ bind kuf_window_manager kuf_wm_checker #(
     .desc_layers       (desc_layers),
     .desc_commit_layers(desc_commit_layers),
     .desc_final        (desc_final),
+    .desc_corr         (desc_corr),
     .cmd_valid         (cmd_valid),
     .cmd_code          (cmd_code),
     .acc_valid         (acc_valid),
@@ -414,6 +560,20 @@ bind kuf_window_manager kuf_wm_checker #(
     .cfg_weights       (cfg_weights),
     .cfg_layers        (cfg_layers),
     .loader_valid      (loader_valid),
+    .loader_last       (loader_last),
     .peel_contact_valid(peel_contact_valid),
-    .peel_contact_layer(peel_contact_layer)
+    .peel_contact_layer(peel_contact_layer),
+    .cfg_distance      (cfg_distance),
+    .wait_wb_clear     (wait_wb_clear),
+    .br_valid          (br_valid),
+    .br_ready          (br_ready),
+    .br_rdata_valid    (br_rdata_valid),
+    .mark_rd_valid     (mark_rd_valid),
+    .mark_rd_layer     (mark_rd_layer),
+    .mark_rd_last      (mark_rd_last),
+    .mark_rd_data      (mark_rd_data),
+    .marks_ready       (marks_ready),
+    .loader_row_flags  (u_loader.row_flags),
+    .loader_layer_marks(u_loader.layer_marks),
+    .loader_mark_flags (u_loader.mark_flags)
 );

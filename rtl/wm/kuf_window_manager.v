@@ -53,6 +53,7 @@ module kuf_window_manager #(
     input  wire                          epoch_codecap,
     input  wire                          epoch_erasure,
     input  wire                          epoch_logical,
+    input  wire                          epoch_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
     output wire [       `KUF_EPOCHS-1:0] epoch_in_use,
 
@@ -89,6 +90,14 @@ module kuf_window_manager #(
     output wire                     desc_first_of_run,
     output wire [  `KUF_DIST_W-1:0] desc_distance,
     output wire                     desc_logical,
+    output wire                     desc_corr,
+
+    // Marks of the X window and the fold report
+    output wire                                         mark_rd_valid,
+    output wire [                     `KUF_LAYER_W-1:0] mark_rd_layer,
+    output wire                                         mark_rd_last,
+    input  wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] mark_rd_data,
+    input  wire                                         marks_ready,
 
     // Statistics
     output wire                        stat_window,
@@ -134,6 +143,7 @@ module kuf_window_manager #(
   wire                                          job_codecap;
   wire                                          job_erasure;
   wire                                          job_logical;
+  wire                                          job_corr;
   wire [                `KUF_ALL_WEIGHTS_W-1:0] job_weights;
   wire                                          job_done;
   wire [                     `KUF_STREAM_W-1:0] job_done_stream;
@@ -150,6 +160,7 @@ module kuf_window_manager #(
   wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot;
   wire [                      `KUF_BASIS_W-1:0] loader_basis;
   wire                                          loader_erasure;
+  wire                                          loader_corr;
   wire                                          loader_last;
   wire                                          loader_valid;
   wire [                      `KUF_LAYER_W-1:0] loader_layer;
@@ -163,6 +174,7 @@ module kuf_window_manager #(
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                          phase_done;
+  wire                                          wait_wb_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kuf_wm_streams #(
@@ -183,6 +195,7 @@ module kuf_window_manager #(
       .epoch_codecap      (epoch_codecap),
       .epoch_erasure      (epoch_erasure),
       .epoch_logical      (epoch_logical),
+      .epoch_corr         (epoch_corr),
       .epoch_weights      (epoch_weights),
       .epoch_in_use       (epoch_in_use),
       .sent_valid         (sent_valid),
@@ -216,6 +229,7 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
+      .job_corr           (job_corr),
       .job_weights        (job_weights),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream)
@@ -243,6 +257,7 @@ module kuf_window_manager #(
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
       .job_logical        (job_logical),
+      .job_corr           (job_corr),
       .job_weights        (job_weights),
       .job_done           (job_done),
       .job_done_stream    (job_done_stream),
@@ -257,7 +272,9 @@ module kuf_window_manager #(
       .loader_first_slot  (loader_first_slot),
       .loader_basis       (loader_basis),
       .loader_erasure     (loader_erasure),
+      .loader_corr        (loader_corr),
       .loader_last        (loader_last),
+      .marks_ready        (marks_ready),
       .cfg_distance       (cfg_distance),
       .cfg_layers         (cfg_layers),
       .cfg_commit_layers  (cfg_commit_layers),
@@ -287,10 +304,12 @@ module kuf_window_manager #(
       .desc_first_of_run  (desc_first_of_run),
       .desc_distance      (desc_distance),
       .desc_logical       (desc_logical),
+      .desc_corr          (desc_corr),
       .stat_window        (stat_window),
       .stat_decode_cycles (stat_decode_cycles),
       .stat_grow_step     (stat_grow_step),
-      .phase_done         (phase_done)
+      .phase_done         (phase_done),
+      .wait_wb_clear      (wait_wb_clear)
   );
 
   kuf_wm_loader #(
@@ -306,11 +325,16 @@ module kuf_window_manager #(
       .distance      (cfg_distance),
       .basis         (loader_basis),
       .erasure       (loader_erasure),
+      .corr          (loader_corr),
       .br_valid      (br_valid),
       .br_addr       (br_addr),
       .br_ready      (br_ready),
       .br_rdata_valid(br_rdata_valid),
       .br_rdata      (br_rdata),
+      .mark_rd_valid (mark_rd_valid),
+      .mark_rd_layer (mark_rd_layer),
+      .mark_rd_last  (mark_rd_last),
+      .mark_rd_data  (mark_rd_data),
       .load_valid    (loader_valid),
       .load_layer    (loader_layer),
       .load_defect   (load_defect),

@@ -6,7 +6,10 @@
 // row per layer. A large code needs its basis row, plus the erasure row with
 // erasure on. At distance 17 the flags past position 255 ride above the events
 // of the basis row, so no layer takes more than two reads. Beats leave two
-// cycles after the last row arrives.
+// cycles after the last row arrives. For the Z basis of a correlated window we
+// also read the X window's mask row of each layer from the commit unit, with
+// the layer's last buffer row, and OR it into the erasure flags before the
+// rotation once its boundary pairs are widened.
 
 `include "kuf_defs.vh"
 
@@ -24,12 +27,18 @@ module kuf_wm_loader #(
     input wire [                       `KUF_DIST_W-1:0] distance,
     input wire [                      `KUF_BASIS_W-1:0] basis,
     input wire                                          erasure,
+    input wire                                          corr,
 
     output wire                                        br_valid,
     output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
     input  wire                                        br_ready,
     input  wire                                        br_rdata_valid,
     input  wire [                 `KUF_BUF_DATA_W-1:0] br_rdata,
+
+    output wire                                         mark_rd_valid,
+    output wire [                     `KUF_LAYER_W-1:0] mark_rd_layer,
+    output wire                                         mark_rd_last,
+    input  wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] mark_rd_data,
 
     output wire                                         load_valid,
     output wire [                     `KUF_LAYER_W-1:0] load_layer,
@@ -65,6 +74,7 @@ module kuf_wm_loader #(
   reg     [  `KUF_DIST_W-1:0] distance_reg;
   reg                         basis_z_reg;
   reg                         erasure_reg;
+  reg                         marks_on_reg;
   reg                         large_reg;
   wire                        request_taken;
   wire                        row_last;
@@ -81,6 +91,11 @@ module kuf_wm_loader #(
   reg     [      LAYER_W-1:0] hold_layer_reg;
   reg     [        TILES-1:0] small_defect;
   reg     [    DATA_BITS-1:0] small_physical;
+  wire    [    DATA_BITS-1:0] erasure_row;
+  reg     [    DATA_BITS-1:0] row_flags;
+  reg     [    DATA_BITS-1:0] layer_marks;
+  wire    [    DATA_BITS-1:0] mark_flags;
+  reg                         pair_mark;
 
   // Beat
   reg                         beat_valid_reg;
@@ -94,6 +109,8 @@ module kuf_wm_loader #(
   integer                     a;
   integer                     b;
   integer                     d;
+  integer                     i;
+  integer                     j;
 
   // Request sequence
   assign request_taken = req_active_reg && br_ready;
@@ -102,8 +119,10 @@ module kuf_wm_loader #(
   always @(posedge clk) begin
     if (!rst_n) begin
       req_active_reg <= 1'b0;
+      marks_on_reg   <= 1'b0;
     end else if (start) begin
       req_active_reg <= 1'b1;
+      marks_on_reg   <= corr && (basis == `KUF_BASIS_Z);
     end else if (request_taken && row_last && req_layer_reg == layers_reg - 1'b1) begin
       req_active_reg <= 1'b0;
     end
@@ -135,6 +154,11 @@ module kuf_wm_loader #(
                      basis_z_reg ? `KUF_LARGE_ROW_Z : `KUF_LARGE_ROW_X;
   assign br_valid = req_active_reg;
   assign br_addr = large_reg ? {req_slot_reg, large_row} : {stream_reg, req_slot_reg};
+
+  // Mark read with the last buffer row of each layer, answered with that row
+  assign mark_rd_valid = request_taken && row_last && marks_on_reg;
+  assign mark_rd_layer = req_layer_reg;
+  assign mark_rd_last = mark_rd_valid && (req_layer_reg == layers_reg - 1'b1);
 
   // Response tag
   always @(posedge clk) begin
@@ -169,23 +193,62 @@ module kuf_wm_loader #(
       assign basis_spill = {
         erasure_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
       };
+      assign erasure_row = {physical_hold_reg[DATA_BITS-1:ROW_DATA_W], br_rdata[ROW_DATA_W-1:0]};
     end else begin : g_no_spill
       assign basis_spill = {DATA_BITS{1'b0}};
+      assign erasure_row = br_rdata[ROW_DATA_W-1:0];
     end
   endgenerate
+
+  always @(*) begin
+    if (!large_reg) begin
+      row_flags = small_physical;
+    end else if (tag_row_reg == ROW_BASIS) begin
+      row_flags = basis_spill;
+    end else begin
+      row_flags = erasure_row;
+    end
+  end
+
+  // Marks come in physical order r * d + c of the window's own distance. We
+  // move them to the array data stride and widen the boundary pairs, left
+  // {(i - 1, 0), (i, 0)} for odd i up to d - 2 and right {(i - 1, d - 1),
+  // (i, d - 1)} for even i from 2.
+  always @(*) begin
+    layer_marks = {DATA_BITS{1'b0}};
+    pair_mark = 1'b0;
+    for (d = `KUF_DIST_MIN; d <= MAX_DISTANCE; d = d + 2) begin
+      if (distance_reg == d[`KUF_DIST_W-1:0]) begin
+        for (i = 0; i < d; i = i + 1) begin
+          for (j = 0; j < d; j = j + 1) begin
+            layer_marks[i*DATA_COLS+j] = mark_rd_data[i*d+j];
+          end
+        end
+        for (i = 1; i <= d - 2; i = i + 2) begin
+          pair_mark = mark_rd_data[(i-1)*d] || mark_rd_data[i*d];
+          layer_marks[(i-1)*DATA_COLS] = pair_mark;
+          layer_marks[i*DATA_COLS] = pair_mark;
+        end
+        for (i = 2; i <= d - 1; i = i + 2) begin
+          pair_mark = mark_rd_data[(i-1)*d+d-1] || mark_rd_data[i*d+d-1];
+          layer_marks[(i-1)*DATA_COLS+d-1] = pair_mark;
+          layer_marks[i*DATA_COLS+d-1] = pair_mark;
+        end
+      end
+    end
+  end
+
+  assign mark_flags = (marks_on_reg && tag_last_reg) ? layer_marks : {DATA_BITS{1'b0}};
 
   // Row capture
   always @(posedge clk) begin
     if (br_rdata_valid) begin
       if (!large_reg) begin
-        defect_hold_reg   <= small_defect;
-        physical_hold_reg <= small_physical;
+        defect_hold_reg <= small_defect;
       end else if (tag_row_reg == ROW_BASIS) begin
-        defect_hold_reg   <= br_rdata[TILES-1:0];
-        physical_hold_reg <= basis_spill;
-      end else begin
-        physical_hold_reg[ROW_DATA_W-1:0] <= br_rdata[ROW_DATA_W-1:0];
+        defect_hold_reg <= br_rdata[TILES-1:0];
       end
+      physical_hold_reg <= row_flags | mark_flags;
       hold_layer_reg <= tag_layer_reg;
     end
   end

@@ -1,13 +1,14 @@
 // Phase sequencer
 //
 // One window basis at a time: wait for the write-back of the stream's previous
-// window of that basis, LOAD, then MERGE and GROW until MERGE leaves no odd
-// root, then PEEL and hand the access bus to the peeling engine. A phase
-// ends once the completion root, the token root, the token split and every
-// toggle still inside a tile pipeline have been quiet for CPL_DEPTH cycles (at
-// least two), counted only from CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH cycles after
-// the last command or toggle, so quiet left over from the previous phase never
-// counts.
+// window of that basis, and for the Z basis of a correlated window also for
+// the commit unit's fold report, then LOAD, then MERGE and GROW until MERGE
+// leaves no odd root, then PEEL and hand the access bus to the peeling engine.
+// A phase ends once the completion root, the token root, the token split and
+// every toggle still inside a tile pipeline have been quiet for CPL_DEPTH
+// cycles (at least two), counted only from CMD_DEPTH + PIPE_DEPTH + CPL_DEPTH
+// cycles after the last command or toggle, so quiet left over from the
+// previous phase never counts.
 
 `include "kuf_defs.vh"
 
@@ -34,6 +35,7 @@ module kuf_wm_sequencer #(
     input  wire                          job_codecap,
     input  wire                          job_erasure,
     input  wire                          job_logical,
+    input  wire                          job_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
     output wire                          job_done,
     output wire [     `KUF_STREAM_W-1:0] job_done_stream,
@@ -50,7 +52,9 @@ module kuf_wm_sequencer #(
     output wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot,
     output wire [                      `KUF_BASIS_W-1:0] loader_basis,
     output wire                                          loader_erasure,
+    output wire                                          loader_corr,
     input  wire                                          loader_last,
+    input  wire                                          marks_ready,
 
     output wire [         `KUF_DIST_W-1:0] cfg_distance,
     output wire [        `KUF_LAYER_W-1:0] cfg_layers,
@@ -84,11 +88,13 @@ module kuf_wm_sequencer #(
     output wire                     desc_first_of_run,
     output wire [  `KUF_DIST_W-1:0] desc_distance,
     output wire                     desc_logical,
+    output wire                     desc_corr,
 
     output wire                        stat_window,
     output wire [`KUF_AXIL_DATA_W-1:0] stat_decode_cycles,
     output wire                        stat_grow_step,
-    output wire                        phase_done
+    output wire                        phase_done,
+    output wire                        wait_wb_clear
 );
 
   // A tile first samples its odd flag on the second cycle of a phase, so the
@@ -139,6 +145,8 @@ module kuf_wm_sequencer #(
   wire                          activity;
   wire                          phase_quiet;
   wire                          wb_clear;
+  wire                          marks_needed;
+  wire                          load_go;
   wire                          desc_taken;
 
   // Window being decoded
@@ -154,6 +162,7 @@ module kuf_wm_sequencer #(
   reg                           codecap_reg;
   reg                           erasure_reg;
   reg                           logical_reg;
+  reg                           corr_reg;
   reg  [`KUF_ALL_WEIGHTS_W-1:0] weights_reg;
 
   // Completion rule
@@ -180,15 +189,17 @@ module kuf_wm_sequencer #(
   end
 
   // Next command
-  assign wb_clear   = !wb_pending[{stream_reg, basis_reg[0]}];
-  assign desc_taken = (state_reg == ST_DESC) && desc_ready;
+  assign wb_clear     = !wb_pending[{stream_reg, basis_reg[0]}];
+  assign marks_needed = corr_reg && (basis_reg == `KUF_BASIS_Z);
+  assign load_go      = wb_clear && (!marks_needed || marks_ready);
+  assign desc_taken   = (state_reg == ST_DESC) && desc_ready;
 
   always @(*) begin
     issue_cmd  = 1'b0;
     issue_code = `KUF_CMD_NOP;
     case (state_reg)
       ST_WAIT_WB: begin
-        if (wb_clear) begin
+        if (load_go) begin
           issue_cmd  = 1'b1;
           issue_code = `KUF_CMD_LOAD;
         end
@@ -252,7 +263,7 @@ module kuf_wm_sequencer #(
           end
         end
         ST_WAIT_WB: begin
-          if (wb_clear) begin
+          if (load_go) begin
             state_reg <= ST_LOAD;
           end
         end
@@ -310,6 +321,7 @@ module kuf_wm_sequencer #(
       commit_layers_reg <= {`KUF_LAYER_W{1'b0}};
       final_reg <= 1'b0;
       codecap_reg <= 1'b0;
+      corr_reg <= 1'b0;
       weights_reg <= {(2 * `KUF_CLASSES) {`KUF_WEIGHT_UNIT}};
     end else if (state_reg == ST_IDLE && job_valid) begin
       stream_reg <= job_stream;
@@ -320,6 +332,9 @@ module kuf_wm_sequencer #(
       commit_layers_reg <= job_commit_layers;
       final_reg <= job_final;
       codecap_reg <= job_codecap;
+      // The register block refuses CORR without basis both. Gating it here as
+      // well keeps a single-basis window from waiting for a fold report.
+      corr_reg <= job_corr && (job_basis == `KUF_BASIS_BOTH);
       weights_reg <= job_weights;
     end else if (state_reg == ST_PEEL && peel_done && !last_basis_reg) begin
       basis_reg <= `KUF_BASIS_Z;
@@ -364,11 +379,12 @@ module kuf_wm_sequencer #(
   assign issue_commit_layers = commit_layers_reg;
   assign issue_last = last_basis_reg;
 
-  assign loader_start = (state_reg == ST_WAIT_WB) && wb_clear;
+  assign loader_start = (state_reg == ST_WAIT_WB) && load_go;
   assign loader_stream = stream_reg;
   assign loader_first_slot = first_seq_reg[`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0];
   assign loader_basis = basis_reg;
   assign loader_erasure = erasure_reg;
+  assign loader_corr = corr_reg;
 
   assign cfg_distance = distance_reg;
   assign cfg_layers = layers_reg;
@@ -395,9 +411,11 @@ module kuf_wm_sequencer #(
   assign desc_first_of_run = first_of_run_reg;
   assign desc_distance = distance_reg;
   assign desc_logical = logical_reg;
+  assign desc_corr = corr_reg;
 
   assign stat_window = stat_window_reg;
   assign stat_decode_cycles = {{(`KUF_AXIL_DATA_W - CYCLES_W) {1'b0}}, stat_cycles_reg};
   assign stat_grow_step = stat_grow_step_reg;
+  assign wait_wb_clear = (state_reg == ST_WAIT_WB) && wb_clear;
 
 endmodule

@@ -30,6 +30,7 @@ module kuf_wm_streams #(
     input  wire                          epoch_codecap,
     input  wire                          epoch_erasure,
     input  wire                          epoch_logical,
+    input  wire                          epoch_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
     output wire [       `KUF_EPOCHS-1:0] epoch_in_use,
 
@@ -71,6 +72,7 @@ module kuf_wm_streams #(
     output wire                          job_codecap,
     output wire                          job_erasure,
     output wire                          job_logical,
+    output wire                          job_corr,
     output wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
     input  wire                          job_done,
     input  wire [     `KUF_STREAM_W-1:0] job_done_stream
@@ -154,6 +156,7 @@ module kuf_wm_streams #(
   reg                              sel_codecap_reg;
   reg                              sel_erasure_reg;
   reg                              sel_logical_reg;
+  reg                              sel_corr_reg;
   reg     [`KUF_ALL_WEIGHTS_W-1:0] sel_weights_reg;
   reg                              sel_found_reg;
   reg     [           LAYER_W-1:0] sel_first_eor_reg;
@@ -201,6 +204,7 @@ module kuf_wm_streams #(
   reg                              job_codecap_reg;
   reg                              job_erasure_reg;
   reg                              job_logical_reg;
+  reg                              job_corr_reg;
   reg     [`KUF_ALL_WEIGHTS_W-1:0] job_weights_reg;
 
   // Slot RAM
@@ -502,6 +506,7 @@ module kuf_wm_streams #(
       sel_codecap_reg <= epoch_codecap;
       sel_erasure_reg <= epoch_erasure;
       sel_logical_reg <= epoch_logical;
+      sel_corr_reg <= epoch_corr;
       sel_weights_reg <= epoch_weights;
     end
   end
@@ -599,6 +604,7 @@ module kuf_wm_streams #(
       job_codecap_reg <= sel_codecap_reg;
       job_erasure_reg <= sel_erasure_reg;
       job_logical_reg <= sel_logical_reg;
+      job_corr_reg <= sel_corr_reg;
       job_weights_reg <= sel_weights_reg;
     end
   end
@@ -615,6 +621,7 @@ module kuf_wm_streams #(
   assign job_codecap = job_codecap_reg;
   assign job_erasure = job_erasure_reg;
   assign job_logical = job_logical_reg;
+  assign job_corr = job_corr_reg;
   assign job_weights = job_weights_reg;
 
 endmodule
