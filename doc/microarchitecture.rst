@@ -601,7 +601,7 @@ engine's accesses and contact beats to the array during PEEL.
    peel contact, "peel_contact_valid, peel_contact_layer", contact beats of the engine; in PEEL the beat drives ``load_valid`` and ``load_layer`` in the same cycle
    descriptor (to commit), "desc_valid, desc_ready, desc_stream, desc_basis, desc_last_basis, desc_first_seq, desc_layers, desc_commit_layers, desc_final, desc_first_of_run, desc_distance, desc_logical, desc_corr", "one per decoded window at peel start; ``desc_last_basis`` marks the last basis of the window (Z with basis both), whose records complete its committed rounds; ``desc_corr`` is high for both bases of a correlated window (its epoch has CORR on, so its basis is both)"
    mark read (to/from commit), "mark_rd_valid, mark_rd_layer[LAYER_W], mark_rd_last, mark_rd_data[DATA_BITS]", "the loader's reads of the X window's mask rows during the Z LOAD of a correlated window, one per layer; no ready, the commit unit serves a read in the cycle it is given and ``mark_rd_data`` holds the row in the next cycle; ``mark_rd_last`` comes with the read of the window's last layer"
-   fold report (from commit), marks_ready, "high from the cycle after the commit unit has folded the last edge of a correlated X window until the cycle after ``mark_rd_last``; the Z LOAD of a correlated window waits for it"
+   fold report (from commit), marks_ready, "high from the cycle after the commit unit has folded the last edge of a correlated X window through the cycle of ``mark_rd_last``; the Z LOAD of a correlated window waits for it"
    statistics (to csr), "stat_window, stat_decode_cycles, stat_grow_step", window done pulse with its load-to-last-correction cycles; pulse per GROW phase
    newest window (from csr), "newest_window[LAYER_W]", window size of the newest epoch, the modulus of the stagger's phase counter
 
@@ -632,7 +632,9 @@ unit (``kuf_wm_tokens``) turns parity tokens into TOGGLE_PAR accesses through
 A window basis runs as follows.
 
 1. The sequencer waits until the write-back of the stream's previous window
-   of this basis is done, then issues LOAD and starts the loader.
+   of this basis is done (and for the Z basis of a correlated window also
+   for the commit unit's fold report, see below), then issues LOAD and starts
+   the loader.
 2. The loader reads one row per layer in the odd buffer slots, so a layer
    takes two cycles. A large code with erasure reads erasure row 2 after
    the basis row (four cycles), and at distance 17 takes the flags past
@@ -685,29 +687,85 @@ never with a loader beat, and only for a loaded layer.
    release, two cycles after ``wb_done`` of the window's last basis
    ``stat_window``, one cycle after ``peel_done``; ``stat_decode_cycles`` counts from the cycle LOAD leaves to the ``peel_done`` cycle
 
-Correlated windows
-~~~~~~~~~~~~~~~~~~
-
-The stream unit takes ``epoch_corr`` into the job with the other settings of
-the window's epoch, and the sequencer passes it on as ``desc_corr`` for both
-bases. For the Z basis of a correlated window the sequencer stays in its
-write-back wait until ``marks_ready`` is high as well, and only then issues
-LOAD and starts the loader. The loader then, for each layer ``l``, issues one
-mark read of layer ``l`` in the cycle its last buffer row of that layer is
-accepted (``mark_rd_last`` with the last layer), and ORs ``mark_rd_data``,
-which arrives together with that row, into the layer's physical erasure
-flags after widening the boundary pairs (specification, section "Correlated
-decoding"), before the Z basis rotation. With erasure off the flags are zero
-and the image is the widened marks alone. A mark read never waits, so the Z
-LOAD keeps its rate of two buffer slots per row: at most 4 cycles per layer
-with erasure and about 2 without. The X LOAD and every window without
-correlation read no mark.
-
 The buffer must answer every descriptor with exactly one ``wb_done``,
 including final windows and empty masks, because the next LOAD of that
 stream and basis waits for it. The first window of a run uses the stagger of
 its first round, which was computed with the window size of that round's
 epoch, so it is always below ``W/2``.
+
+Correlated windows
+~~~~~~~~~~~~~~~~~~
+
+The stream unit takes ``epoch_corr`` into the job with the other settings of
+the window's epoch, and the sequencer keeps it for both bases of the window
+and shows it on ``desc_corr``. The sequencer takes it only together with
+basis both. The register block already refuses CORR with a single basis, but
+such a window would otherwise wait for a fold report that never comes.
+
+For the Z basis of a correlated window the sequencer stays in its write-back
+wait until ``marks_ready`` is high as well, and only then issues LOAD and
+starts the loader. Every other LOAD waits for its write-back alone, so with
+CORR off the unit runs cycle for cycle as it did before correlation.
+
+The loader then reads one mark row per layer. The read of layer ``l`` goes
+out in the cycle the last buffer row of that layer is accepted, which is the
+basis row, or erasure row 2 for a large code with erasure, and the read of
+the last layer carries ``mark_rd_last``. ``mark_rd_data`` arrives in the next
+cycle together with that row, and the row capture ORs it into the layer's
+physical flags, so the Z basis rotation places flags and marks alike. The
+commit unit gives the row in physical order ``r * d + c`` of the window's
+distance, while the loader keeps flags at the array stride (``17a + b`` at
+full size). The capture therefore moves each mark to its array position and
+widens the boundary pairs (specification, section "Correlated decoding") on
+the way. At distance 17 the flags past position 255 come from the spill field
+of the basis row as before, and the marks of those positions join them in
+the capture of the erasure row. With erasure off the flags are zero and the
+image is the widened marks alone.
+
+As an example, take a distance-3 window whose X records of layer 2 set only
+the mask bit of qubit (0, 0), so its mark row for that layer is 0b000000001. The
+capture widens it to the pair (0, 0) and (1, 0), and the rotation, which
+puts physical ``(r, c)`` at array ``(d - 1 - c, r)``, sends these to array
+(2, 0) and (2, 1), bits 34 and 35 of ``load_erasure`` at full size.
+
+A mark read never waits and takes no buffer slot, so the Z LOAD keeps its
+rate: at most 4 cycles per layer with erasure and 2 without. The X LOAD and
+every window without correlation read no mark.
+
+The window manager checker adds these properties for correlated windows.
+
+.. csv-table::
+   :header: Property, Rule
+
+   z_load_after_fold_report, "a LOAD of a correlated Z basis is issued only in a cycle with ``marks_ready`` high"
+   load_when_clear, "LOAD follows in the next cycle once the write-back is done and, for a correlated Z basis, ``marks_ready`` is high"
+   mark_read_in_z_load, "mark reads only from the LOAD command to the last load beat of a correlated Z basis"
+   mark_read_in_order, "one read per layer, from layer 0 up"
+   "mark_read_last_flag, mark_last_with_read", "``mark_rd_last`` exactly with the read of the last layer"
+   mark_read_every_layer, "every layer read by the last load beat"
+   mark_read_with_row, "a mark read only in a cycle in which a buffer read is accepted"
+   mark_read_spacing, "no mark reads in consecutive cycles, which the commit unit's record reads rely on"
+   marks_widened, "the loader's widened marks equal the checker's own widening of ``mark_rd_data``"
+   marks_only_when_read, "no marks reach a row capture except in the cycle after a mark read"
+
+Its cover properties show a Z LOAD held in the write-back wait by a low
+``marks_ready`` (``c_z_load_waits_for_fold``), a pair widened from one mark on
+the left and on the right (``c_pair_widened_left``,
+``c_pair_widened_right``) and a mark on a qubit whose erasure flag is also
+set (``c_mark_on_erased_qubit``).
+
+``make test-wm`` runs correlated windows at distances 3 to 17, with erasure
+on and off and between windows without correlation. Its commit stand-in
+raises ``marks_ready`` 1 to 40 cycles after the ``peel_done`` of the X basis
+and lowers it in the cycle after ``mark_rd_last``. It answers each mark read
+one cycle later with random mask rows (some never written, none at or above
+the commit layers) and drives random data on ``mark_rd_data`` in every cycle
+without an answer. The testbench checks every Z load beat against the
+rotation of the flags ORed with the widened marks, which it computes on its
+own, and checks the timing and order of the reads, that no LOAD or buffer
+read of a correlated Z basis comes before ``marks_ready``, and the load
+rates. In its scenarios without a correlated epoch it drives
+``marks_ready`` with random values, which no window may follow.
 
 Syndrome buffer
 ---------------
@@ -958,7 +1016,8 @@ commit layers in round order and offers one record per layer. The record's
 mask stays on the RAM output while it waits, the frame and the observable
 are updated in the cycle the output takes it, and the next layer is read in
 that same cycle. The next window starts once the last record and the
-write-back request have been taken.
+write-back request have been taken, and after a correlated X window also
+once the loader has read its marks (see below).
 
 An edge is given as the vertex (layer, tile) and the port seen from it. A
 down edge at layer ``l`` is the up edge of layer ``l - 1``. The data qubit of
@@ -997,28 +1056,61 @@ the kept spatial edges on the support counted while the edges arrive.
    busy, 1, "a descriptor is queued, a window is in progress, or a record or write-back request waits"
    "mark_rd_valid, mark_rd_layer, mark_rd_last", "1, LAYER_W, 1", "a read of the X window's mask row ``mark_rd_layer`` (from the loader, no ready)"
    mark_rd_data, DATA_BITS, "the row read in the cycle before, physical order, zero when the X window wrote no bit in it (so every row at or above its commit layers reads zero)"
-   marks_ready, 1, "fold report: high from the cycle after the last edge of a correlated X window is folded until the cycle after ``mark_rd_last``"
+   marks_ready, 1, "fold report: high from the cycle after the last edge of a correlated X window is folded through the cycle of ``mark_rd_last``, low again from the cycle after it"
 
-Marks and the RAM port. When the end beat of a window with ``desc_corr`` and
-basis X has been folded, the unit raises ``marks_ready`` and keeps that
-window's mask rows and written flags until ``mark_rd_last``: the next
-window (the Z window of the same rounds) does not start, so neither its
-fold nor its clear of the written flags begins, before the cycle after
-``mark_rd_last``. The X window's records are read out meanwhile. Mark reads
-and record reads share the RAM's one port under a fixed rule: a mark read
-always takes the port in the cycle it is given. A record read that would
-fall in that cycle waits for the next cycle, and a record already offered
-whose row a mark read displaces from the RAM output is withdrawn
-(``rec_valid`` low) in the cycle after the mark read and offered again, with
-the same fields, once its row has been read again in the first cycle
-without a mark read. The loader gives at most one mark read every two
-cycles, so a record waits at most two cycles per mark read. The output
-keeps its beat count while a record is withdrawn. Mark reads never wait on
-the commit unit or the output, and the commit unit waits on the loader only
-for those cycles, so no wait forms a loop and a held output holds the Z
-LOAD no more than it holds any LOAD. The fold of an edge never meets a mark
-read, because marks are read only between the X window's end beat and the
-start of the next window.
+Marks and the RAM port. When the end beat of a window with ``desc_corr``
+and basis X has been folded (the cycle in which the end beat leaves the edge
+pipeline), the unit raises ``marks_ready`` in the next cycle and keeps the
+window's mask rows and written flags until ``mark_rd_last``. The next window,
+which is the Z window of the same rounds, does not start while
+``marks_ready`` is high, so neither its fold nor its clear of the written
+flags begins before the cycle after ``mark_rd_last``. The X window's records
+are read out meanwhile.
+
+A mark read takes the RAM port in the cycle it is given, and
+``mark_rd_data`` holds the row in the next cycle, or zero when the X window
+wrote no bit in that layer. Rows at or above the commit layers are never
+written, so they read zero. The records give way to the marks. A record read
+that falls in a mark-read cycle waits one cycle. A record already offered
+whose row the mark read displaces from the RAM output is withdrawn
+(``rec_valid`` low) in the next cycle, its row is read again in the first
+cycle without a mark read, and it is offered again in the cycle after that
+with the same fields. For example, a record held at the output in cycle
+``t`` with a mark read in that cycle is withdrawn in ``t + 1``, where its
+row is read again, and is offered again in ``t + 2``. No register copies the
+record. Its other fields already sit in registers, and the mask comes back
+with the second read. Records and marks share one zero gate on the RAM
+output, driven by the written flag of the row read last.
+
+The loader gives at most one mark read every two cycles, so a record waits
+at most two cycles per mark read, and with ``m_axis_tready`` high a mark read
+costs the output at most one cycle. Mark reads never wait on the commit unit
+or the output, and the commit unit waits on the loader only for those
+cycles, so no wait forms a loop and a held output holds the Z LOAD no more
+than it holds any LOAD. The fold of an edge never meets a mark read, because
+marks are read only between the X window's end beat and the start of the
+next window. While ``desc_corr`` is low and no mark read comes, the mark
+logic stays idle and the unit's timing does not change.
+
+The commit checker asserts the following rules.
+
+* A record is withdrawn only in the cycle after a mark read. It is offered
+  again after the first cycle without a mark read and keeps its fields until
+  it is taken.
+* ``marks_ready`` is high exactly from the cycle after the fold of a
+  correlated X window's end beat to the cycle of ``mark_rd_last``.
+* Neither a RAM write nor a window start falls in that span.
+* A mark read comes only while ``marks_ready`` is high, never meets a fold
+  read or write and always takes the port, and a row at or above the commit
+  layers reads zero.
+
+``make test-commit`` runs correlated windows against a loader model that
+reads every two cycles or at random gaps of two cycles or more, and it
+compares every mark row with its own fold of the window's edges. Its
+correlated phases hold the output at random and for long stretches, reset
+the unit for one cycle in the middle of the mark reads, and, with
+``m_axis_tready`` held high, check the one-cycle cost per mark read on every
+window.
 
 Correction output
 -----------------
@@ -1030,8 +1122,12 @@ back while ``m_axis_tready`` is high. A skid register behind the output
 register takes the beat of a cycle in which the port is held, and the record
 side stops only while the skid register is full. That keeps
 ``m_axis_tready`` out of the record handshake and out of the commit unit's
-RAM read. TID is the stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit
-1 the record kind (0 mask, 1 logical). ``m_axis_tvalid`` is low while reset
+RAM read. A record withdrawn by a mark read (see "Commit unit") keeps the
+beat count, so a mask record whose first beats have left goes on with its
+next beat when it is offered again. ``m_axis_tvalid`` can then be low
+between two beats of one packet, which AXI4-Stream allows. TID is the
+stream, TUSER bit 0 the basis (0 X, 1 Z) and TUSER bit 1 the record kind
+(0 mask, 1 logical). ``m_axis_tvalid`` is low while reset
 is asserted. When the last beat of a record with ``rec_last_basis`` leaves
 ``m_axis``, the output pulses ``sent_valid`` with ``sent_stream`` and
 ``sent_seq`` in the next cycle, which tells the window manager that the
@@ -1052,7 +1148,8 @@ example a distance-9 mask record is three beats: the header and 81 mask bits
 in two beats.
 
 With ``m_axis_tready`` held high, ``make test-commit`` measures exactly one
-cycle per beat over every window of its full-rate phases, so a distance-17
+cycle per beat over every window of its full-rate phases without
+correlation, so a distance-17
 window that commits 17 rounds leaves in 102 cycles (six per record) and a
 logical window in one cycle per record. Between windows the output waits
 for the commit unit, which takes the next window's edges before its first
@@ -1087,7 +1184,10 @@ manager's stagger counter. The epoch table holds four whole sets, each the
 CONFIG fields and 24 bits of weights (3 per field of WEIGHTS), all at the
 reset set after reset, with epoch 0 the newest. WEIGHTS is a plain staging
 register beside them, and a CONFIG write takes its value into the set it
-checks.
+checks. CORR is kept in the set like BASIS and read out as ``epoch_corr``.
+It is no format field, so a set that differs from the newest epoch in CORR
+alone is refused with EPOCH_FULL while all four entries are in use, as a
+basis change is.
 
 The write address and the write data are each held in a one-entry register,
 so ``s_axil_awready`` and ``s_axil_wready`` are low only while their own
@@ -1158,7 +1258,8 @@ Bound checkers live in ``rtl/checkers/`` and are listed in
 Top level
 ---------
 
-``kuf_top`` has the ports of the interface document and one parameter,
+``kuf_top`` has the ports and the ``MAX_DISTANCE`` and ``MAX_WINDOW``
+parameters of the interface document, and one parameter of its own,
 ``LINK_SLICES``, passed to the tile array. Every unit above is instantiated
 once and connected by the names on this page. These connections are made
 at the top:
@@ -1176,3 +1277,8 @@ at the top:
 * The window manager's ``cfg_basis`` and ``cfg_weights`` reach the array on
   nets of the same names, which the harness's bound probe reads at every
   LOAD command.
+* The mark reads (``mark_rd_valid``, ``mark_rd_layer``, ``mark_rd_last``),
+  ``mark_rd_data``, ``marks_ready`` and ``desc_corr`` run straight between
+  the window manager and the commit unit with no register on the way,
+  because the loader expects a mark row exactly one cycle after its read.
+  ``epoch_corr`` reaches the window manager beside the other epoch fields.

@@ -615,7 +615,10 @@ Records leave in the order they are committed, one beat per cycle while
 ``m_axis_tready`` is high. The records of one window follow each other with
 no idle cycle, so the beats of a window that commits ``C`` rounds at
 distance ``d`` take ``C * (1 + ceil(d * d / 64))`` cycles from the first to
-the last in full-mask form and ``C`` cycles in logical form.
+the last in full-mask form and ``C`` cycles in logical form. The X records
+of a correlated window are the exception: the Z load reads its marks from
+the same store while they leave, and each mark read can hold the records
+for one cycle, also between two beats of one record.
 
 Input
 -----

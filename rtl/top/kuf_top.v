@@ -79,6 +79,7 @@ module kuf_top #(
   wire                                           epoch_codecap;
   wire                                           epoch_erasure;
   wire                                           epoch_logical;
+  wire                                           epoch_corr;
   wire [                 `KUF_ALL_WEIGHTS_W-1:0] epoch_weights;
   wire [                        `KUF_EPOCHS-1:0] epoch_in_use;
   wire [                        `KUF_EPOCHS-1:0] ingest_epoch_use;
@@ -191,6 +192,14 @@ module kuf_top #(
   wire                                           desc_first_of_run;
   wire [                        `KUF_DIST_W-1:0] desc_distance;
   wire                                           desc_logical;
+  wire                                           desc_corr;
+
+  // Mark reads of correlated windows
+  wire                                           mark_rd_valid;
+  wire [                       `KUF_LAYER_W-1:0] mark_rd_layer;
+  wire                                           mark_rd_last;
+  wire [                          DATA_BITS-1:0] mark_rd_data;
+  wire                                           marks_ready;
 
   // Records and frames
   wire                                           rec_valid;
@@ -325,6 +334,7 @@ module kuf_top #(
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
+      .epoch_corr        (epoch_corr),
       .epoch_weights     (epoch_weights),
       .epoch_in_use      (epoch_in_use),
       .round_period      (round_period),
@@ -377,6 +387,7 @@ module kuf_top #(
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
       .epoch_logical     (epoch_logical),
+      .epoch_corr        (epoch_corr),
       .epoch_weights     (epoch_weights),
       .epoch_in_use      (wm_epoch_use),
       .sent_valid        (sent_valid),
@@ -405,6 +416,12 @@ module kuf_top #(
       .desc_first_of_run (desc_first_of_run),
       .desc_distance     (desc_distance),
       .desc_logical      (desc_logical),
+      .desc_corr         (desc_corr),
+      .mark_rd_valid     (mark_rd_valid),
+      .mark_rd_layer     (mark_rd_layer),
+      .mark_rd_last      (mark_rd_last),
+      .mark_rd_data      (mark_rd_data),
+      .marks_ready       (marks_ready),
       .stat_window       (stat_window),
       .stat_decode_cycles(stat_decode_cycles),
       .stat_grow_step    (stat_grow_step),
@@ -533,6 +550,7 @@ module kuf_top #(
       .desc_first_of_run (desc_first_of_run),
       .desc_distance     (desc_distance),
       .desc_logical      (desc_logical),
+      .desc_corr         (desc_corr),
       .edge_valid        (edge_valid),
       .edge_ready        (edge_ready),
       .edge_end          (edge_end),
@@ -563,6 +581,11 @@ module kuf_top #(
       .frame_rd_word     (frame_rd_word),
       .frame_rd_data     (frame_rd_data),
       .observables       (observables),
+      .mark_rd_valid     (mark_rd_valid),
+      .mark_rd_layer     (mark_rd_layer),
+      .mark_rd_last      (mark_rd_last),
+      .mark_rd_data      (mark_rd_data),
+      .marks_ready       (marks_ready),
       .busy              (commit_busy)
   );
 
