@@ -25,7 +25,7 @@
 #define KUF_REG_WEIGHTS         0x04cu
 
 #define KUF_ID_VALUE            0x4b554631u
-#define KUF_VERSION_VALUE       0x00010001u
+#define KUF_VERSION_VALUE       0x00010002u
 
 /* CTRL */
 #define KUF_CTRL_CLR_COUNTERS   (1u << 0)

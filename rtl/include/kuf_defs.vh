@@ -168,7 +168,7 @@
 `define KUF_REG_WEIGHTS     12'h04c
 
 `define KUF_ID_VALUE        32'h4b554631
-`define KUF_VERSION_VALUE   32'h00010001
+`define KUF_VERSION_VALUE   32'h00010002
 `define KUF_PERIOD_RESET    16'd575
 
 // CTRL fields
