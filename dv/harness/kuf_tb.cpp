@@ -33,6 +33,7 @@ bool config_of_word(uint32_t word, kuf::Config& config) {
   config.erasure = (word & KUF_CFG_ERASURE) != 0;
   config.streams = static_cast<int>((word & KUF_CFG_STREAMS_MASK) >> KUF_CFG_STREAMS_SHIFT) + 1;
   config.logical_output = (word & KUF_CFG_LOGICAL) != 0;
+  config.correlation = (word & KUF_CFG_CORR) != 0;
   return true;
 }
 
@@ -53,7 +54,16 @@ std::string bits_string(const std::vector<uint8_t>& bits) {
 uint32_t config_word(const kuf::Config& config) {
   return KUF_CFG_VALUE(config.distance, config.window, static_cast<unsigned>(config.basis),
                        config.code_capacity, config.erasure, config.streams,
-                       config.logical_output);
+                       config.logical_output) |
+         (config.correlation ? KUF_CFG_CORR : 0u);
+}
+
+std::vector<std::pair<int, int>> boundary_pairs(int distance) {
+  const int d = distance;
+  std::vector<std::pair<int, int>> pairs;
+  for (int i = 1; i <= d - 2; i += 2) pairs.push_back({(i - 1) * d, i * d});
+  for (int i = 2; i <= d - 1; i += 2) pairs.push_back({(i - 1) * d + d - 1, i * d + d - 1});
+  return pairs;
 }
 
 // Code geometry
@@ -118,10 +128,15 @@ kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, boo
   if (erasure_) round.erasure.assign(qubits, 0);
 
   // Data errors, then erasures that replace the qubit by a random Pauli
+  const bool pauli = noise.pauli();
   for (int q = 0; q < qubits; ++q) {
     if (noise.independent) {
       if (rng.chance(noise.data)) x_errors_[q] ^= 1;
       if (rng.chance(noise.data)) z_errors_[q] ^= 1;
+    } else if (pauli) {
+      const double u = rng.uniform();
+      if (u < noise.px + noise.py) x_errors_[q] ^= 1;
+      if (u >= noise.px && u < noise.px + noise.py + noise.pz) z_errors_[q] ^= 1;
     } else if (rng.chance(noise.data)) {
       const int pauli = rng.below(3);
       if (pauli != 1) x_errors_[q] ^= 1;
@@ -282,6 +297,10 @@ void Harness::new_model(const kuf::Config& config) {
   stats_indexed_ = 0;
   latency_from_ = 0;
   window_phases_.clear();
+  window_corr_.clear();
+  round_epoch_.clear();
+  round_flags_.clear();
+  x_marks_.clear();
   service_.clear();
   ended_settings_.clear();
   awaiting_settings_.clear();
@@ -442,6 +461,7 @@ void Harness::tick() {
   // Handshakes seen before the rising edge
   const bool in_fire = top_->s_axis_tvalid && top_->s_axis_tready;
   const bool out_fire = top_->m_axis_tvalid && top_->m_axis_tready;
+  const bool out_pause = top_->m_axis_tready && !top_->m_axis_tvalid;
   if (top_->m_axis_tvalid && !top_->m_axis_tready) cover["backpressure"]++;
   const uint64_t out_data = top_->m_axis_tdata;
   const bool out_last = top_->m_axis_tlast;
@@ -549,6 +569,7 @@ void Harness::tick() {
     }
   }
   if (in_fire && beat.last && beat.packet) on_last_beat(beat.packet);
+  if (span_.open && out_pause) ++span_.pauses;
   if (out_fire) {
     note_progress();
     on_output_beat(out_data, out_last, out_id, out_user);
@@ -655,7 +676,10 @@ void Harness::on_last_beat(const PacketRef& packet) {
 
 void Harness::push_packet(const PacketRef& packet) {
   packet->seq = model_->next_seq(packet->stream);
-  in_cycle_[{packet->stream, static_cast<uint32_t>(packet->seq)}] = packet->last_cycle;
+  const std::pair<int, uint32_t> key{packet->stream, static_cast<uint32_t>(packet->seq)};
+  in_cycle_[key] = packet->last_cycle;
+  round_epoch_[key] = packet->epoch;
+  if (!packet->round.erasure.empty()) round_flags_[key] = packet->round.erasure;
   model_->push_round(packet->stream, packet->round, packet->epoch);
   packet->resolved = true;
 }
@@ -774,11 +798,13 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int
                            uint32_t weights) {
   ++decodes_.samples;
   if (!rst_n) {
-    const uint64_t samples = decodes_.samples;
-    const uint64_t stray_done = decodes_.stray_done;
+    const DecodeTrack kept = decodes_;
     decodes_ = DecodeTrack();
-    decodes_.samples = samples;
-    decodes_.stray_done = stray_done;
+    decodes_.samples = kept.samples;
+    decodes_.stray_done = kept.stray_done;
+    decodes_.loads[0] = kept.loads[0];
+    decodes_.loads[1] = kept.loads[1];
+    decodes_.x_ends = kept.x_ends;
     ended_settings_.clear();
     awaiting_settings_.clear();
     return;
@@ -788,6 +814,7 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int
   if (peel_done) {
     if (decodes_.open && decodes_.peeling) {
       decodes_.end(cycle_);
+      if (decodes_.settings.basis == 0) ++decodes_.x_ends;
       ended_settings_.push_back(decodes_.settings);
     } else {
       ++decodes_.stray_done;
@@ -798,6 +825,7 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int
     decodes_.settings.cycle = cycle_;
     decodes_.settings.basis = basis;
     decodes_.settings.weights = weights;
+    ++decodes_.loads[basis ? 1 : 0];
   }
   if (peel && decodes_.open) decodes_.peeling = true;
 }
@@ -830,6 +858,9 @@ void Harness::match_settings() {
     }
     ++settings_checked;
     cover["settings_checked"]++;
+    if (basis == 1 && timing.stat < window_corr_.size() && window_corr_[timing.stat]) {
+      cover["corr_z_load"]++;
+    }
   }
 }
 
@@ -1044,6 +1075,7 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
   in_packet_open_ = false;
   out_open_ = false;
   out_rec_ = OutRecord();
+  span_ = OutputSpan();
   lite_ = LiteOp();
   behind_.clear();
   offset_ = OffsetState();
@@ -1127,8 +1159,46 @@ void Harness::note_run_start(int stream, uint32_t seq) {
   run_masks_[{stream, seq}] = {0, 0};
 }
 
+// The records of one window leave with no idle cycle, except that each mark
+// read of the Z load of a correlated window can hold its X records for one
+// cycle, one read per layer
+void Harness::open_span(uint64_t first_beat, int id, int user) {
+  index_windows();
+  const auto found =
+      window_by_first_.find({id, user & 1, static_cast<uint32_t>(first_beat & 0xffffffffULL)});
+  if (found == window_by_first_.end()) return;
+  if (span_.open) {
+    throw Failure("the first record of a window leaves at cycle " + std::to_string(cycle_) +
+                  " before the records of the window before it are all out");
+  }
+  span_.open = true;
+  span_.stat = found->second;
+  const kuf::WindowStats& stat = model_->window_stats()[found->second];
+  span_.records_left = stat.commit_layers;
+  span_.pauses = 0;
+  span_.marked = stat.basis == kuf::Basis::X && stat.correlation;
+}
+
+void Harness::close_span() {
+  if (!span_.open || --span_.records_left > 0) return;
+  span_.open = false;
+  const kuf::WindowStats& stat = model_->window_stats()[span_.stat];
+  const bool marked = span_.marked;
+  const uint64_t allowed = marked ? static_cast<uint64_t>(stat.layers) : 0;
+  if (span_.pauses > allowed) {
+    throw Failure("the " + std::string(stat.basis == kuf::Basis::Z ? "Z" : "X") +
+                  " records of the window of stream " + std::to_string(stat.stream) +
+                  " at seq " + std::to_string(stat.first_seq) + " paused for " +
+                  std::to_string(span_.pauses) + " cycles with m_axis_tready high, at most " +
+                  std::to_string(allowed) + " allowed (last beat at cycle " +
+                  std::to_string(cycle_) + ")");
+  }
+  if (marked) cover[span_.pauses > 0 ? "corr_x_records_paused" : "corr_x_records_unpaused"]++;
+}
+
 void Harness::on_output_beat(uint64_t data, bool last, int id, int user) {
   if (!out_open_) {
+    open_span(data, id, user);
     out_rec_ = OutRecord();
     out_rec_.stream = id;
     out_rec_.basis = user & 1;
@@ -1150,6 +1220,7 @@ void Harness::on_output_beat(uint64_t data, bool last, int id, int user) {
   out_open_ = false;
   out_rec_.last_cycle = cycle_;
   compare_record(out_rec_);
+  close_span();
 }
 
 void Harness::compare_record(const OutRecord& rec) {
@@ -1277,6 +1348,10 @@ void Harness::compare_record(const OutRecord& rec) {
     auto masks = run_masks_.find({it->stream, it->first_seq});
     const uint32_t rounds = it->final_seq - it->first_seq + 1;
     if (masks == run_masks_.end() || masks->second[rec.basis] != rounds) {
+      if (it->check_logical) {
+        throw Failure("the logical check of the run ending at seq " + std::to_string(seq) +
+                      " cannot run, because a round of it has no mask record: " + where.str());
+      }
       ++runs_skipped;
       continue;
     }
@@ -1295,6 +1370,21 @@ void Harness::compare_record(const OutRecord& rec) {
     }
     ++runs_checked;
     cover["residual"]++;
+
+    // Parity of the corrected error over the observable's support
+    if (it->check_logical) {
+      uint8_t flip = 0;
+      for (int i = 0; i < it->distance; ++i) {
+        const int q = x_basis ? i * it->distance : i;
+        flip ^= truth[q] ^ (*frame)[q];
+      }
+      if (flip) {
+        throw Failure(std::string("logical error after the run ending at seq ") +
+                      std::to_string(seq) + ": the " + (x_basis ? "Z" : "X") +
+                      " frame and the true errors differ by a logical operator, " + where.str());
+      }
+      cover["no_logical"]++;
+    }
   }
   runs_.erase(std::remove_if(runs_.begin(), runs_.end(),
                              [](const RunCheck& run) { return !run.check_x && !run.check_z; }),
@@ -1360,6 +1450,7 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
   const size_t stat = model_->window_stats().size() - 1;
   if (window_phases_.size() <= stat) window_phases_.resize(stat + 1, 0);
   window_phases_[stat] = result.merge_phases + result.growth_steps;
+  check_marks(stream, basis, decoder, where.str());
 
   // Cover points
   cover["dist_" + std::to_string(spec.distance)]++;
@@ -1433,6 +1524,155 @@ void Harness::check_window(int stream, kuf::Basis basis, const kuf::WindowDecode
       cover["all_fire"]++;
       break;
     }
+  }
+}
+
+// The erasure image of each layer, worked out from the rounds and the X
+// window: the round's flags, and in the Z window of a correlated set the
+// marks of the X window of the same rounds, widened over the boundary pairs
+void Harness::check_marks(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder,
+                          const std::string& where) {
+  const kuf::WindowSpec& spec = decoder.spec();
+  const kuf::Geometry& geometry = decoder.geometry();
+  const kuf::WindowStats& stat = model_->window_stats().back();
+  const int d = spec.distance;
+  const int qubits = d * d;
+  const auto epoch = round_epoch_.find({stream, stat.first_seq});
+  if (epoch == round_epoch_.end()) {
+    throw Failure("no pushed round for the first seq " + std::to_string(stat.first_seq) + " of " +
+                  where);
+  }
+  const bool correlated = epoch->second->config.correlation;
+  if (stat.correlation != correlated) {
+    throw Failure("the model's statistics of " + where + " give correlation " +
+                  std::to_string(stat.correlation) + ", its first round carries " +
+                  std::to_string(correlated));
+  }
+  const size_t index = model_->window_stats().size() - 1;
+  if (window_corr_.size() <= index) window_corr_.resize(index + 1, 0);
+  window_corr_[index] = correlated ? 1 : 0;
+
+  // Rounds before this window are never loaded again
+  round_epoch_.erase(round_epoch_.lower_bound({stream, 0}),
+                     round_epoch_.lower_bound({stream, stat.first_seq}));
+  round_flags_.erase(round_flags_.lower_bound({stream, 0}),
+                     round_flags_.lower_bound({stream, stat.first_seq}));
+
+  const kuf::Basis array_basis = basis == kuf::Basis::Z ? kuf::Basis::Z : kuf::Basis::X;
+  const std::vector<std::pair<int, int>> pairs = boundary_pairs(d);
+  const MarkWindow* x_window = nullptr;
+  if (basis == kuf::Basis::Z && correlated) {
+    const auto found = x_marks_.find(stream);
+    if (found == x_marks_.end() || found->second.first_seq != stat.first_seq ||
+        found->second.layers != spec.layers || found->second.commit != spec.commit_layers) {
+      throw Failure("Z " + where + " of a correlated set has no X window of the same rounds "
+                    "before it");
+    }
+    x_window = &found->second;
+    cover["corr_window"]++;
+  }
+
+  bool any_mark = false;
+  for (int l = 0; l < spec.layers; ++l) {
+    std::vector<uint8_t> image(static_cast<size_t>(qubits), 0);
+    const auto flags = round_flags_.find({stream, stat.first_seq + static_cast<uint32_t>(l)});
+    if (flags != round_flags_.end()) {
+      for (int q = 0; q < qubits; ++q) image[q] = flags->second[q];
+    }
+    if (x_window && l < x_window->commit) {
+      std::vector<uint8_t> marks = x_window->marks[l];
+      for (const auto& pair : pairs) {
+        if (marks[pair.first] != marks[pair.second]) {
+          cover[pair.first % d == 0 ? "mark_widened_left" : "mark_widened_right"]++;
+        }
+        const uint8_t either = marks[pair.first] | marks[pair.second];
+        marks[pair.first] = either;
+        marks[pair.second] = either;
+      }
+      for (int q = 0; q < qubits; ++q) {
+        if (!marks[q]) continue;
+        any_mark = true;
+        if (image[q]) cover["mark_on_erased"]++;
+        if (q % d == 0 || q % d == d - 1) cover["mark_boundary_column"]++;
+        if (l == x_window->commit - 1 && x_window->commit < spec.layers) {
+          cover["mark_last_commit_layer"]++;
+        }
+        image[q] = 1;
+      }
+    }
+    kuf::DataBits want;
+    for (int q = 0; q < qubits; ++q) {
+      if (!image[q]) continue;
+      want.set(static_cast<size_t>(geometry.array_position(array_basis, q / d, q % d)));
+    }
+    const kuf::DataBits seen =
+        l < static_cast<int>(spec.erasures.size()) ? spec.erasures[l] : kuf::DataBits();
+    if (seen != want) {
+      std::string expected;
+      std::string model;
+      for (int q = 0; q < qubits; ++q) {
+        const size_t position =
+            static_cast<size_t>(geometry.array_position(array_basis, q / d, q % d));
+        expected.push_back(want[position] ? '1' : '0');
+        model.push_back(seen[position] ? '1' : '0');
+      }
+      throw Failure("erasure image of layer " + std::to_string(l) + " differs from the flags" +
+                    (x_window ? " and widened marks" : "") + " in " + where + " (first seq " +
+                    std::to_string(stat.first_seq) + "), physical order\n  expected " + expected +
+                    "\n  model    " + model);
+    }
+  }
+  if (x_window && any_mark) {
+    cover["corr_marks"]++;
+    const kuf::ClassWeights& weights = spec.weights;
+    if (std::count(weights.begin(), weights.end(), weights[0]) != kuf::kClasses) {
+      cover["corr_marks_unequal_weights"]++;
+    }
+    if (spec.code_capacity) cover["corr_marks_codecap"]++;
+  }
+  if (x_window && !any_mark) cover["corr_no_marks"]++;
+
+  // Marks of an X window: the committed mask of each layer in physical order
+  if (basis != kuf::Basis::X || !correlated) return;
+  MarkWindow& marks = x_marks_[stream];
+  marks.first_seq = stat.first_seq;
+  marks.layers = spec.layers;
+  marks.commit = spec.commit_layers;
+  marks.marks.assign(static_cast<size_t>(spec.commit_layers),
+                     std::vector<uint8_t>(static_cast<size_t>(qubits), 0));
+  for (int l = 0; l < spec.commit_layers; ++l) {
+    for (int a = 0; a < d; ++a) {
+      for (int b = 0; b < d; ++b) {
+        if (decoder.result().masks[l][static_cast<size_t>(a * geometry.data_cols() + b)]) {
+          marks.marks[l][static_cast<size_t>(geometry.physical_index(kuf::Basis::X, a, b))] = 1;
+        }
+      }
+    }
+  }
+
+  // Spatial edges the X decode peeled in the buffer region, which give no mark
+  for (const kuf::PeelEdge& edge : decoder.edges()) {
+    if (edge.port < kuf::kLinks && edge.layer >= spec.commit_layers) {
+      cover["corr_buffer_edge"]++;
+      break;
+    }
+  }
+  if (!spec.final && spec.commit_layers < spec.layers && decoder.result().writeback.any()) {
+    cover["corr_crossing_time_edge"]++;
+  }
+}
+
+void Harness::wait_decode_event(int basis) {
+  const uint64_t start = basis < 0 ? decodes_.x_ends : decodes_.loads[basis];
+  const uint64_t begin = cycle_;
+  for (;;) {
+    const uint64_t now = basis < 0 ? decodes_.x_ends : decodes_.loads[basis];
+    if (now != start) return;
+    if (decodes_.samples == 0 && cycle_ > begin + 4) {
+      throw Failure("this build has no decode probe, so a step cannot wait for a decode");
+    }
+    tick();
+    check_watchdog(basis < 0 ? "waiting for an X decode to end" : "waiting for a LOAD");
   }
 }
 

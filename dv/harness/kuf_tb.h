@@ -71,6 +71,11 @@ struct NoiseParams {
   double erase = 0.0;
   // X and Z data errors drawn apart, each with probability data, instead of one Pauli
   bool independent = false;
+  // Separate X, Y and Z rates, one draw per qubit, in place of data
+  double px = 0.0;
+  double py = 0.0;
+  double pz = 0.0;
+  bool pauli() const { return px > 0.0 || py > 0.0 || pz > 0.0; }
 };
 
 class StreamSource {
@@ -192,11 +197,24 @@ struct LoadSettings {
   uint32_t weights = 0;  // class c at bits 3c+2:3c
 };
 
+// Marks of one X window, kept for the Z window of the same rounds
+struct MarkWindow {
+  uint32_t first_seq = 0;
+  int layers = 0;
+  int commit = 0;
+  std::vector<std::vector<uint8_t>> marks;  // per commit layer, physical r * d + c
+};
+
+// Qubit pairs that widen marks, physical indices
+std::vector<std::pair<int, int>> boundary_pairs(int distance);
+
 // Decodes as the probe in kuf_top sees them, counted since reset or a counter clear
 struct DecodeTrack {
   static constexpr uint32_t kLengthCap = (1u << 20) - 1;
   uint64_t samples = 0;  // probe samples since the harness started, kept over resets
   bool open = false;     // a LOAD was seen and its decode has not ended
+  uint64_t loads[2] = {0, 0};  // LOADs of each basis, kept over resets
+  uint64_t x_ends = 0;         // ended X decodes, kept over resets
   bool peeling = false;  // the open decode has had its PEEL command
   uint64_t start = 0;
   LoadSettings settings;  // of the LOAD that opened the decode
@@ -220,6 +238,9 @@ class Harness {
   void tick();
   void idle(int cycles);
   void reset_block(int cycles, bool mid_traffic);
+  // Ticks until the probe has seen the next LOAD of a basis (0 X, 1 Z), or
+  // with basis -1 the next end of an X decode
+  void wait_decode_event(int basis);
   uint64_t cycle() const { return cycle_; }
   uint64_t cycles_since_reset() const { return cycle_ - reset_end_cycle_; }
 
@@ -301,12 +322,18 @@ class Harness {
     std::vector<uint8_t> z_errors;
     bool check_x;  // Z frame against Z errors (X-basis decode)
     bool check_z;
+    bool check_logical = false;  // the corrected state must have no logical flip
   };
   void expect_run(const RunCheck& run) { runs_.push_back(run); }
   void note_run_start(int stream, uint32_t seq);
   void compute_latency();
   int runs_checked = 0;
   int runs_skipped = 0;
+
+  // Frame of a stream built from the mask records since its run started (0 X, 1 Z)
+  const std::vector<uint8_t>& record_frame(int stream, int pauli) const {
+    return frames_[stream][pauli];
+  }
 
   // Windows in the order their first records left, which is the service order
   const std::vector<WindowTiming>& service_order() const { return service_; }
@@ -333,6 +360,8 @@ class Harness {
   void apply_config_write(uint32_t word);
   void expect_register(uint32_t address, uint32_t seen) const;
   void check_window(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder);
+  void check_marks(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder,
+                   const std::string& where);
   void match_settings();
   void note_progress() { last_progress_ = cycle_; }
   void check_watchdog(const char* what);
@@ -366,6 +395,18 @@ class Harness {
   bool hold_ = false;
   bool out_open_ = false;
   OutRecord out_rec_;
+
+  // Records of the window on the output: cycles with m_axis_tready high and
+  // no beat offered between its first and last beat
+  struct OutputSpan {
+    bool open = false;
+    size_t stat = 0;
+    int records_left = 0;
+    uint64_t pauses = 0;
+    bool marked = false;  // X records of a correlated window
+  } span_;
+  void open_span(uint64_t first_beat, int id, int user);
+  void close_span();
 
   // AXI4-Lite state
   struct LiteOp {
@@ -435,12 +476,18 @@ class Harness {
 
   // Timing of rounds and records for latency
   std::map<std::pair<int, uint32_t>, uint64_t> in_cycle_;
+  // Epoch and erasure flags of every pushed round, and the marks of each
+  // stream's last X window, for the mark check
+  std::map<std::pair<int, uint32_t>, kuf::EpochRef> round_epoch_;
+  std::map<std::pair<int, uint32_t>, std::vector<uint8_t>> round_flags_;
+  std::map<int, MarkWindow> x_marks_;
   std::map<std::tuple<int, int, uint32_t>, uint64_t> out_cycle_;
   std::map<std::tuple<int, int, uint32_t>, size_t> window_by_first_;
   std::map<std::pair<int, int>, size_t> open_window_;
   size_t stats_indexed_ = 0;
   size_t latency_from_ = 0;
   std::vector<int> window_phases_;
+  std::vector<uint8_t> window_corr_;  // the window's epoch has correlation on
   std::vector<WindowTiming> service_;
   void index_windows();
   void note_record_timing(const OutRecord& rec, uint32_t seq);

@@ -28,12 +28,25 @@ struct Step {
   std::vector<std::string> words;
 };
 
+// Where the case places an error: the first window that loads its round
+// must hold it in a commit layer or in the buffer region, or in one layer
+struct Placement {
+  int stream = 0;
+  uint32_t seq = 0;
+  std::string region;  // commit, buffer or empty
+  int layer = -1;
+  int line = 0;
+};
+
 struct StreamState {
   tb::StreamSource source;
   bool run_open = false;
   bool run_clean = true;
+  bool no_logical = false;  // the run must end with no logical flip
   uint32_t run_first_seq = 0;
   std::vector<std::pair<bool, int>> pending_errors;
+  std::vector<int> pending_erasures;
+  std::vector<Placement> pending_placements;
 };
 
 class CaseRunner {
@@ -60,6 +73,9 @@ class CaseRunner {
   void start_run_bookkeeping(int stream, uint32_t seq);
   void close_run(int stream, uint32_t final_seq, bool perfect);
   void check_state();
+  void check_placements();
+  void step_error(const Step& step);
+  void step_reset_at(const Step& step);
   void step_run(const Step& step);
   void step_paced_run(const Step& step);
   void step_overflow(const Step& step);
@@ -68,7 +84,9 @@ class CaseRunner {
   void report_breakdown(uint64_t target) const;
   void step_accuracy(const Step& step);
   void step_accuracy_weights(const Step& step);
+  void step_accuracy_corr(const Step& step);
   void select_weights(uint32_t word);
+  void select_correlation(bool on);
   void send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
   int shot_failures(const kuf::NoisyStream& source);
   void step_bad_packet(const Step& step);
@@ -97,6 +115,7 @@ class CaseRunner {
   std::string defs_path_ = kuf::kDefinitionsPath;  // +defs=FILE: the shared definitions
   int current_line_ = 0;
   std::vector<std::string> deferred_;
+  std::vector<Placement> placements_;
   double minutes_override_ = -1.0;
 
   // Model totals at the last CLR_COUNTERS, which the block's counters no longer hold
@@ -205,6 +224,7 @@ kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) 
   config.erasure = number(step, "erasure", base.erasure) != 0;
   config.streams = static_cast<int>(number(step, "streams", base.streams));
   config.logical_output = number(step, "logical", base.logical_output) != 0;
+  config.correlation = number(step, "corr", base.correlation) != 0;
   return config;
 }
 
@@ -340,8 +360,22 @@ kuf::RoundInput CaseRunner::make_round(int stream, bool final, bool allfire) {
   StreamState& state = streams_[stream];
   for (const auto& error : state.pending_errors) state.source.inject(error.first, error.second);
   state.pending_errors.clear();
-  if (allfire) return state.source.all_fire_round(final);
-  return state.source.next_round(tb_->rng(), noise_, final, final);
+  for (Placement placement : state.pending_placements) {
+    placement.seq = tb_->expected_seq(stream);
+    placements_.push_back(placement);
+  }
+  state.pending_placements.clear();
+  kuf::RoundInput round = allfire ? state.source.all_fire_round(final)
+                                  : state.source.next_round(tb_->rng(), noise_, final, final);
+  for (int qubit : state.pending_erasures) {
+    expect(!round.erasure.empty(), "an erase step needs erasure on in the packet format");
+    expect(qubit >= 0 && qubit < static_cast<int>(round.erasure.size()),
+           "erase qubit " + std::to_string(qubit) + " is outside the code");
+    round.erasure[static_cast<size_t>(qubit)] = 1;
+    tb_->cover["erase_directed"]++;
+  }
+  state.pending_erasures.clear();
+  return round;
 }
 
 void CaseRunner::start_run_bookkeeping(int stream, uint32_t seq) {
@@ -355,6 +389,8 @@ void CaseRunner::start_run_bookkeeping(int stream, uint32_t seq) {
 void CaseRunner::close_run(int stream, uint32_t final_seq, bool perfect) {
   StreamState& state = streams_[stream];
   state.run_open = false;
+  expect(!state.no_logical || (state.run_clean && perfect),
+         "no_logical needs a run with no dropped round and a perfect final round");
   if (!state.run_clean || !perfect) return;
   Harness::RunCheck check;
   check.stream = stream;
@@ -365,6 +401,8 @@ void CaseRunner::close_run(int stream, uint32_t final_seq, bool perfect) {
   check.z_errors = state.source.z_errors();
   check.check_x = true;
   check.check_z = true;
+  check.check_logical = state.no_logical;
+  state.no_logical = false;
   tb_->expect_run(check);
 }
 
@@ -483,6 +521,11 @@ void CaseRunner::step_run(const Step& step) {
   const long spacing = number(step, "spacing", round_spacing_);
   const int allfire = static_cast<int>(number(step, "allfire", -1));
   const bool read_id = number(step, "first_cycle_read", 0) != 0;
+  // no_logical=1: the runs that end in this step must be corrected with no logical flip
+  if (number(step, "no_logical", 0) != 0) {
+    expect(final, "no_logical needs a run that ends in the step");
+    for (int stream : streams) streams_[stream].no_logical = true;
+  }
   int last_slot = 0;
   for (size_t i = 0; i < streams.size(); ++i) last_slot = std::max(last_slot, starts[i] + rounds);
   const uint64_t begin = tb_->cycle();
@@ -842,8 +885,97 @@ void CaseRunner::step_irq() {
   tb_->cover["irq"]++;
 }
 
+// A data error before the next round of a stream: pauli=x, y (both) or z at
+// qubit= (physical r * d + c). A new run starts from no error. where=commit
+// or where=buffer, and layer=N, state where the first window that loads the
+// round must hold it, which check and the end of the case verify.
+void CaseRunner::step_error(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  const std::string pauli = arg(step, "pauli", "z");
+  const int qubit = static_cast<int>(number(step, "qubit", 0));
+  expect(pauli == "x" || pauli == "y" || pauli == "z", "pauli= takes x, y or z");
+  StreamState& state = streams_[stream];
+  if (pauli != "z") state.pending_errors.push_back({true, qubit});
+  if (pauli != "x") state.pending_errors.push_back({false, qubit});
+  if (pauli == "y") tb_->cover["y_directed"]++;
+  Placement placement;
+  placement.stream = stream;
+  placement.region = arg(step, "where", "");
+  placement.layer = static_cast<int>(number(step, "layer", -1));
+  placement.line = step.line;
+  expect(placement.region.empty() || placement.region == "commit" || placement.region == "buffer",
+         "where= takes commit or buffer");
+  if (!placement.region.empty() || placement.layer >= 0) {
+    state.pending_placements.push_back(placement);
+  }
+}
+
+// Every placed error against the first window of its stream that loaded its
+// round, in the model's decode order
+void CaseRunner::check_placements() {
+  const std::vector<kuf::WindowStats>& stats = tb_->model().window_stats();
+  for (const Placement& placement : placements_) {
+    const kuf::WindowStats* first = nullptr;
+    for (const kuf::WindowStats& stat : stats) {
+      if (stat.stream == placement.stream && placement.seq - stat.first_seq <
+                                                 static_cast<uint32_t>(stat.layers)) {
+        first = &stat;
+        break;
+      }
+    }
+    const std::string where = "the error of line " + std::to_string(placement.line) +
+                              " (stream " + std::to_string(placement.stream) + ", seq " +
+                              std::to_string(placement.seq) + ")";
+    expect(first != nullptr, where + " lies in no decoded window");
+    const int layer = static_cast<int>(placement.seq - first->first_seq);
+    const std::string found = " lies in layer " + std::to_string(layer) + " of the window at seq " +
+                              std::to_string(first->first_seq) + " (" +
+                              std::to_string(first->layers) + " layers, commit " +
+                              std::to_string(first->commit_layers) + ")";
+    if (placement.region == "commit") {
+      expect(layer < first->commit_layers,
+             where + found + ", the case places it in a commit layer");
+    }
+    if (placement.region == "buffer") {
+      expect(layer >= first->commit_layers,
+             where + found + ", the case places it in the buffer region");
+    }
+    if (placement.layer >= 0) {
+      expect(layer == placement.layer,
+             where + found + ", the case places it in layer " + std::to_string(placement.layer));
+    }
+    tb_->cover["placed_" + (placement.region.empty() ? std::string("layer") : placement.region)]++;
+  }
+  placements_.clear();
+}
+
+// A reset placed from the decode probe: after=z_load waits for the next LOAD
+// of a Z window, after=x_end for the next end of an X decode, and then
+// delay= cycles more
+void CaseRunner::step_reset_at(const Step& step) {
+  const std::string after = arg(step, "after", "");
+  expect(after == "z_load" || after == "x_end", "after= takes z_load or x_end");
+  const uint64_t delay = static_cast<uint64_t>(number(step, "delay", 0));
+  tb_->wait_decode_event(after == "z_load" ? 1 : -1);
+  const uint64_t seen = tb_->cycle();
+  const uint64_t x_end = tb_->decodes().last_end;
+  tb_->idle(static_cast<int>(delay));
+  std::printf("  reset at cycle %llu, delay %llu after the %s sampled at cycle %llu",
+              static_cast<unsigned long long>(tb_->cycle()), static_cast<unsigned long long>(delay),
+              after == "z_load" ? "Z LOAD" : "X decode end", static_cast<unsigned long long>(seen));
+  if (after == "z_load") {
+    std::printf(" (%llu cycles after the X decode end)",
+                static_cast<unsigned long long>(seen - x_end));
+  }
+  std::printf("\n");
+  tb_->cover["reset_after_" + after]++;
+}
+
 void CaseRunner::step_reset(const Step& step) {
   const int cycles = static_cast<int>(number(step, "cycles", 4));
+  // Placed errors must be decoded before the model forgets its windows
+  check_placements();
+  if (step.args.count("after")) step_reset_at(step);
   tb_->reset_block(cycles, true);
   tb_->new_model(kuf::Config::reset_for(tb::build_size()));
   round_period_ = KUF_ROUND_PERIOD_RESET;
@@ -852,6 +984,8 @@ void CaseRunner::step_reset(const Step& step) {
   for (StreamState& stream : streams_) {
     stream.run_open = false;
     stream.run_clean = true;
+    stream.no_logical = false;
+    stream.pending_placements.clear();
   }
 }
 
@@ -1013,6 +1147,10 @@ void CaseRunner::report_breakdown(uint64_t target) const {
 void CaseRunner::step_accuracy(const Step& step) {
   if (step.args.count("weights")) {
     step_accuracy_weights(step);
+    return;
+  }
+  if (step.args.count("corr")) {
+    step_accuracy_corr(step);
     return;
   }
   tb_->wait_input_idle();
@@ -1223,6 +1361,137 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
   std::printf("    shots failing under every setting: %ld\n", in_every);
 }
 
+// The running set with CORR changed, once every record has left
+void CaseRunner::select_correlation(bool on) {
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  kuf::Config config = tb_->model().written();
+  config.correlation = on;
+  tb_->write(KUF_REG_CONFIG, tb::config_word(config));
+  tb_->verify_config();
+  const kuf::WriteResult result = tb_->last_config_result();
+  expect(result == kuf::WriteResult::Accepted,
+         std::string("CONFIG write for CORR ") + (on ? "1: " : "0: ") +
+             kuf::write_result_name(result));
+  expect(tb_->model().next_packet_config().correlation == on,
+         "the next packet does not carry the CORR just written");
+}
+
+// The shots of the model's correlated accuracy run (kuf_model_run corr):
+// depolarizing or independent data errors and measurement errors, blocks of
+// shots seeded as the model seeds them, and every chunk of a block sent once
+// under each CORR setting, so that both settings see the same shots when the
+// budget runs out
+void CaseRunner::step_accuracy_corr(const Step& step) {
+  tb_->wait_input_idle();
+  const kuf::Config config = tb_->model().next_packet_config();
+  const int d = config.distance;
+  expect(config.window == 2 * d && config.basis == kuf::Basis::Both && !config.code_capacity &&
+             !config.erasure && config.streams == 1 && !config.logical_output &&
+             config.weights == kuf::WeightTable{kuf::kUnitWeights, kuf::kUnitWeights},
+         "the correlated accuracy shots need W = 2d, basis both, mask records, "
+         "phenomenological, one stream and every weight 2");
+  const std::string noise = arg(step, "noise", "depolarizing");
+  expect(noise == "depolarizing" || noise == "independent",
+         "noise= takes depolarizing or independent");
+  const long data_ppm = number(step, "data_ppm", 15000);
+  const long measurement_ppm = number(step, "meas_ppm", 10000);
+  expect(data_ppm >= 1 && data_ppm <= 499999 && measurement_ppm >= 1 && measurement_ppm <= 499999,
+         "an error probability must be 1 to 499,999 ppm");
+  const double data = static_cast<double>(data_ppm) * 1e-6;
+  const double measurement = static_cast<double>(measurement_ppm) * 1e-6;
+  const kuf::NoiseRates rates = noise == "depolarizing"
+                                    ? kuf::NoiseRates::depolarizing(data, measurement)
+                                    : kuf::NoiseRates::phenomenological(data, measurement);
+
+  // CORR settings in the order each chunk is sent under them
+  std::vector<int> settings = list(step, "corr", {});
+  expect(!settings.empty(), "corr= needs at least one setting");
+  for (int setting : settings) expect(setting == 0 || setting == 1, "corr= takes 0 and 1");
+
+  const long shots = number(step, "shots", 2000);
+  const long block = number(step, "block", 500);
+  const long chunk = number(step, "chunk", 20);
+  const uint64_t seed = static_cast<uint64_t>(number(step, "seed", 1));
+  const double minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
+  const long progress = number(step, "progress", 0);
+  expect(shots > 0 && block > 0 && chunk > 0, "shots, block and chunk must be positive");
+
+  // As in the weighted shots, the stream's round slots hold the shot being
+  // sent and at most two whose records have not all left
+  const kuf::BuildSize build = tb::build_size();
+  int slots = 1;
+  while (slots < build.max_window + 6) slots *= 2;
+  const long ahead = std::min<long>(2, slots / (d + 1) - 1);
+  expect(ahead >= 1, "the build's round slots do not hold two shots at this distance");
+  const size_t backlog = static_cast<size_t>(ahead) * static_cast<size_t>(2 * (d + 1));
+
+  const auto wall_start = std::chrono::steady_clock::now();
+  auto elapsed = [&]() {
+    return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+  };
+  std::printf("  correlated accuracy shots at d %d: %s data errors %ld ppm, measurement errors %ld "
+              "ppm, seed %llu, blocks of %ld, chunks of %ld, %ld shots in flight\n",
+              d, noise.c_str(), data_ppm, measurement_ppm, static_cast<unsigned long long>(seed),
+              block, chunk, ahead + 1);
+  std::fflush(stdout);
+
+  struct Tally {
+    long fail_x = 0;
+    long fail_z = 0;
+    long fail = 0;
+  };
+  std::vector<Tally> tallies(settings.size());
+  long in_every = 0;
+  const uint64_t records_before = tb_->records_checked;
+  kuf::NoisyStream source(d, rates, 0);
+  long shot = 0;
+  long next_report = progress;
+  while (shot < shots && elapsed() < 60.0 * minutes) {
+    const long block_index = shot / block;
+    if (shot % block == 0) {
+      source = kuf::NoisyStream(d, rates, kuf::block_seed(seed, d, block_index));
+    }
+    const long count = std::min({chunk, shots - shot, (block_index + 1) * block - shot});
+    const kuf::NoisyStream chunk_start = source;
+    std::vector<int> failed_every(static_cast<size_t>(count), 1);
+    for (size_t s = 0; s < settings.size(); ++s) {
+      source = chunk_start;
+      if (tb_->model().next_packet_config().correlation != (settings[s] != 0)) {
+        select_correlation(settings[s] != 0);
+      }
+      for (long n = 0; n < count; ++n) {
+        send_shot(source, d, backlog);
+        const int failed = shot_failures(source);
+        tallies[s].fail_x += failed & 1;
+        tallies[s].fail_z += (failed >> 1) & 1;
+        tallies[s].fail += failed ? 1 : 0;
+        failed_every[static_cast<size_t>(n)] &= failed ? 1 : 0;
+      }
+    }
+    for (int failed : failed_every) in_every += failed;
+    shot += count;
+    if (progress > 0 && shot >= next_report) {
+      next_report += progress;
+      std::printf("  d %d: %ld shots under each setting, %llu records checked, cycle %llu, %.0f s\n",
+                  d, shot, static_cast<unsigned long long>(tb_->records_checked),
+                  static_cast<unsigned long long>(tb_->cycle()), elapsed());
+      std::fflush(stdout);
+    }
+  }
+  tb_->wait_input_idle();
+  tb_->drain(drain_limit_);
+  std::printf("  correlated accuracy shots at d %d: %ld of %ld ran on the RTL under each of %zu "
+              "settings%s, %llu records checked, %.0f s\n",
+              d, shot, shots, settings.size(), shot < shots ? " (stopped by the time budget)" : "",
+              static_cast<unsigned long long>(tb_->records_checked - records_before), elapsed());
+  for (size_t s = 0; s < settings.size(); ++s) {
+    std::printf("    correlation %s: model failures X %ld, Z %ld, either %ld\n",
+                settings[s] ? "on" : "off", tallies[s].fail_x, tallies[s].fail_z, tallies[s].fail);
+  }
+  std::printf("    shots failing under every setting: %ld\n", in_every);
+}
+
 CaseRunner::CounterBase CaseRunner::model_totals() const {
   const kuf::Model& model = tb_->model();
   CounterBase totals;
@@ -1324,6 +1593,7 @@ void CaseRunner::check_state() {
   }
   tb_->verify_config();
   tb_->check_settings_matched();
+  check_placements();
 }
 
 void CaseRunner::execute(const Step& step) {
@@ -1381,6 +1651,15 @@ void CaseRunner::execute(const Step& step) {
     noise_.meas = real(step, "meas", 0.0);
     noise_.erase = real(step, "erase", 0.0);
     noise_.independent = number(step, "independent", 0) != 0;
+    // px=, py= and pz= give X, Y and Z rates apart, in place of data=
+    noise_.px = real(step, "px", 0.0);
+    noise_.py = real(step, "py", 0.0);
+    noise_.pz = real(step, "pz", 0.0);
+    expect(!noise_.pauli() || (noise_.data == 0.0 && !noise_.independent),
+           "noise takes data= or px=, py= and pz=, not both");
+    expect(noise_.px >= 0.0 && noise_.py >= 0.0 && noise_.pz >= 0.0 &&
+               noise_.px + noise_.py + noise_.pz <= 1.0,
+           "px, py and pz must be 0 or more and add up to 1 at most");
   } else if (name == "gaps") {
     tb_->set_gaps(real(step, "p", 0.0));
   } else if (name == "backpressure") {
@@ -1435,10 +1714,11 @@ void CaseRunner::execute(const Step& step) {
            "STATUS.PENDING differs from the case");
     expect(tb_->model().pending() == want, "the case and the model disagree on a pending set");
   } else if (name == "error") {
-    // Applied before the next round; a new run starts from no error
+    step_error(step);
+  } else if (name == "erase") {
+    // Erasure flag of one qubit in the next round only, with no error of its own
     const int stream = static_cast<int>(number(step, "stream", 0));
-    streams_[stream].pending_errors.push_back(
-        {arg(step, "pauli", "z") == "x", static_cast<int>(number(step, "qubit", 0))});
+    streams_[stream].pending_erasures.push_back(static_cast<int>(number(step, "qubit", 0)));
   } else if (name == "partial") {
     // Opening beats of a packet that a reset will cut
     const int beats = static_cast<int>(number(step, "beats", 1));
@@ -1450,6 +1730,29 @@ void CaseRunner::execute(const Step& step) {
     tb_->enqueue_packet(static_cast<int>(number(step, "stream", 0)), words, false,
                         tb::Fate::Unknown, &cut, format.distance, format.erasure);
     tb_->send_partial(beats);
+  } else if (name == "expect_frame") {
+    // The frame built from the mask records of the last run, against the qubits the case names
+    tb_->wait_input_idle();
+    tb_->drain(drain_limit_);
+    const int stream = static_cast<int>(number(step, "stream", 0));
+    const std::string pauli = arg(step, "pauli", "");
+    expect(pauli == "x" || pauli == "z", "expect_frame needs pauli=x or pauli=z");
+    const std::vector<uint8_t>& frame = tb_->record_frame(stream, pauli == "z" ? 1 : 0);
+    std::set<int> want;
+    if (!arg(step, "qubits", "").empty()) {
+      for (int qubit : list(step, "qubits", {})) want.insert(qubit);
+    }
+    std::string seen;
+    bool same = true;
+    for (size_t q = 0; q < frame.size(); ++q) {
+      if (frame[q]) seen += (seen.empty() ? "" : ",") + std::to_string(q);
+      same = same && (frame[q] != 0) == (want.count(static_cast<int>(q)) != 0);
+    }
+    for (int qubit : want) same = same && qubit >= 0 && static_cast<size_t>(qubit) < frame.size();
+    expect(same, pauli + " frame of stream " + std::to_string(stream) +
+                     " from the records flips {" + seen + "}, the case expects {" +
+                     arg(step, "qubits", "") + "}");
+    tb_->cover["frame_expected"]++;
   } else if (name == "expect_observables") {
     tb_->wait_input_idle();
     tb_->drain(drain_limit_);
@@ -1478,6 +1781,7 @@ int CaseRunner::run() {
     tb_->drain(drain_limit_);
     if (tb_->config_writes_verified() != tb_->config_writes()) tb_->verify_config();
     tb_->check_settings_matched();
+    check_placements();
     for (const std::string& text : deferred_) std::printf("  %s\n", text.c_str());
     if (!deferred_.empty()) throw Failure(std::to_string(deferred_.size()) + " deferred failures");
     for (const std::string& name : required_cover_) {

@@ -451,3 +451,142 @@ target-accuracy-weights-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
 	    exit bad }' $$log $(RUNS)/$@/model.log || { echo "FAIL $@: the failure counts differ from the model run or could not be read"; exit 1; }; \
 	echo "$@: $$shots shots under each setting, records and failure counts equal to the model run"
 	@touch $(RUNS)/$@/.passed
+
+# Correlated decoding (CORR 1, basis both). The directed cases run on the
+# small builds: Y errors placed in a commit layer, in the buffer region and
+# across the commit line, one-cycle resets around the Z LOAD, marks with
+# erasure and weights, CORR and BASIS changed under the epoch rule on two
+# streams, and the output held until overflow. The review cases put a Y on
+# every boundary qubit, a buffer-region Y beside a boundary cluster and
+# without it, and a Z and an X on the two qubits of each boundary pair.
+# Four streams at distance 9 need the full-size build.
+CORR_TESTS := test-top-d3-corr test-top-d3-corr-review test-top-d5-corr test-top-d5-corr-review \
+              test-top-d9x4-corr
+.PHONY: $(CORR_TESTS)
+
+test-top-d3-corr: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,corr_d3_regions corr_d3_reset,$(HARNESS_D5_SPACING))
+
+test-top-d3-corr-review: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,corr_d3_review corr_d3_boundary,$(HARNESS_D5_SPACING))
+
+test-top-d5-corr: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,corr_d5_regions corr_d5_marks corr_d5_epoch \
+	  corr_d5_overflow,$(HARNESS_D5_SPACING))
+
+test-top-d5-corr-review: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,corr_d5_review corr_d5_boundary,$(HARNESS_D5_SPACING))
+
+$(eval $(call harness_full_test,test-top-d9x4-corr,corr_d9x4))
+
+# Generated cases (dv/tests/gen_corr_random.py): seeds 1 to 5 on one stream
+# and seed 6 on two streams at distances 3 and 5 on the distance-5 build,
+# seed 1 at 7 to 17 on the full-size build
+CORR_RANDOM_SETS := corr_random corr_random_s2 corr_random_s3 corr_random_s4 corr_random_s5 \
+                    corr_random_streams
+CORR_RANDOM_SMALL := $(foreach set,$(CORR_RANDOM_SETS),$(set)_03 $(set)_05)
+CORR_RANDOM_LARGE := $(foreach d,07 09 11 13 15 17,corr_random_$(d))
+CORR_RANDOM_TESTS := test-top-d5-corr-random test-top-full-corr-random
+.PHONY: $(CORR_RANDOM_TESTS)
+
+test-top-d5-corr-random: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(CORR_RANDOM_SMALL),$(HARNESS_D5_SPACING))
+
+$(eval $(call harness_full_test,test-top-full-corr-random,$(CORR_RANDOM_LARGE)))
+
+HARNESS_TESTS += $(CORR_TESTS) $(CORR_RANDOM_TESTS)
+TEST_TARGETS += $(CORR_TESTS) $(CORR_RANDOM_TESTS)
+
+# The longer generated run outside CI: for each of CORR_LONG_SEEDS, twice
+# the segments and longer runs at every distance on one stream and at 3 to 9
+# on two, written into the build folder by the generator and run on the same
+# builds as the CI set
+CORR_LONG_SEEDS ?= 11 12 13 14
+CORR_LONG_DIR := $(HARNESS_BUILD)/corr_random_long
+
+.PHONY: test-top-corr-random-long
+test-top-corr-random-long: $(HARNESS_D5_BIN) $(HARNESS_BIN)
+	@rm -rf $(RUNS)/$@ $(CORR_LONG_DIR)
+	@mkdir -p $(CORR_LONG_DIR)
+	@for seed in $(CORR_LONG_SEEDS); do \
+	  python3 dv/tests/gen_corr_random.py --seed $$seed --long --prefix corr_long_s$$seed \
+	    --out $(CORR_LONG_DIR) > /dev/null || exit 1; \
+	  python3 dv/tests/gen_corr_random.py --seed $$seed --long --streams 2 --distances 3,5,7,9 \
+	    --prefix corr_long_streams_s$$seed --out $(CORR_LONG_DIR) > /dev/null || exit 1; done
+	@failed=; for file in $$(ls $(CORR_LONG_DIR)/*.txt | sort); do \
+	  name=$$(basename $$file .txt); \
+	  case $$name in *_03|*_05) bin=$(HARNESS_D5_BIN); build=d5; extra="$(HARNESS_D5_SPACING)";; \
+	    *) bin=$(HARNESS_BIN); build=full; extra=;; esac; \
+	  start=$$(date +%s); \
+	  if $(COVERAGE_RUN) $(RUNS)/$@/$$name.$$build $$bin $$extra \
+	      +defs=$(ROOT)/rtl/include/kuf_defs.vh $$file; \
+	  then echo "$@: $$name passed in $$(( $$(date +%s) - start )) s"; \
+	  else echo "$@: $$name FAILED after $$(( $$(date +%s) - start )) s"; failed="$$failed $$name"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL $@:$$failed"; exit 1; fi; \
+	touch $(RUNS)/$@/.passed
+
+# Latency with CORR 1 on the optimised build: one stream at distance 17 and
+# four at distance 9, data errors split evenly into X, Y and Z
+.PHONY: target-latency-d17-corr target-latency-d9x4-corr
+target-latency-d17-corr: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17_corr.txt
+
+target-latency-d9x4-corr: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4_corr.txt
+
+# A fixed number of the correlated accuracy run's depolarizing shots at
+# d = 5 on the distance-5 build, each chunk under CORR 0 and CORR 1, then the
+# model run (kuf_model_run corr) on the same shots with the seed, error rates
+# and shot count that the harness printed. As for the weighted shots, every
+# record of the harness run matched the harness's own model, so the failure
+# counts of that model are the block's, and the target fails when they
+# differ from the model run's under either setting, when a shot did not run
+# or when a residual check was missed. Only a crash of the model run fails
+# the target, since its exit status tells whether the intervals are apart.
+ACCURACY_CORR_D5_CASE ?= $(HARNESS_CASES)/accuracy_corr_rtl_d5.txt
+
+.PHONY: target-accuracy-corr-rtl-d5
+target-accuracy-corr-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
+	@rm -rf $(RUNS)/$@
+	@start=$$(date +%s); \
+	if ! $(COVERAGE_RUN) $(RUNS)/$@/run.d5 $(HARNESS_D5_BIN) \
+	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(abspath $(ACCURACY_CORR_D5_CASE)); then \
+	  echo "FAIL $@: the harness run failed"; exit 1; fi; \
+	echo "$@: harness run took $$(( $$(date +%s) - start )) s"
+	@log=$(RUNS)/$@/run.d5/run.log; \
+	set -- $$(sed -n 's/^  correlated accuracy shots at d \([0-9]*\): \([a-z]*\) data errors \([0-9]*\) ppm, measurement errors \([0-9]*\) ppm, seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5 \6/p' $$log); \
+	if [ $$# -ne 6 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
+	distance=$$1 noise=$$2 data=$$3 measurement=$$4 seed=$$5 block=$$6; \
+	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
+	set -- $$(sed -n 's/^  correlated accuracy shots at d [0-9]*: \([0-9]*\) of \([0-9]*\) ran on the RTL under each of \([0-9]*\) settings, .*/\1 \2 \3/p' $$log); \
+	if [ $$# -ne 3 ] || [ "$$1" != "$$2" ] || [ "$$3" != 2 ]; then \
+	  echo "FAIL $@: not every shot ran under both settings"; exit 1; fi; \
+	shots=$$1; \
+	set -- $$(sed -n 's/^  [0-9]* records and \([0-9]*\) windows checked, \([0-9]*\) residual checks of a run and basis passed (\([0-9]*\) run bases.*/\1 \2 \3/p' $$log); \
+	if [ $$# -ne 3 ]; then echo "FAIL $@: no totals line in $$log"; exit 1; fi; \
+	if [ "$$2" != $$(( 4 * shots )) ] || [ "$$3" != 0 ]; then \
+	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi; \
+	status=0; \
+	$(ACCURACY_D5_MODEL) corr --distance $$distance --shots $$shots --noise $$noise \
+	  --data-ppm $$data --measurement-ppm $$measurement --seed $$seed --min-failures 0 \
+	  --target 0 --threads 1 > $(RUNS)/$@/model.log || status=$$?; \
+	cat $(RUNS)/$@/model.log; \
+	if [ $$status -gt 1 ]; then echo "FAIL $@: the model run ended with status $$status"; exit 1; fi; \
+	awk -v shots=$$shots ' \
+	  FNR == NR && /^    correlation (off|on): model failures/ { \
+	    name = $$2; sub(":", "", name); gsub(",", ""); harness[name] = $$6 " " $$8 " " $$10; harness_lines++; next } \
+	  FNR == NR && /^    shots failing under every setting:/ { harness_both = $$6; next } \
+	  FNR == NR { next } \
+	  /^correlation (off|on) +[0-9]/ { model[$$2] = $$3 " " $$4 " " $$5; models++; next } \
+	  /^paired shots:/ { model_both = $$3; gsub(",", ""); for (i = 1; i < NF; i++) if ($$(i + 1) == "shots") model_shots = $$i; next } \
+	  END { \
+	    bad = model_shots != shots || models != 2 || harness_lines != 2; \
+	    for (name in model) { \
+	      printf "correlation %s: failures X, Z, either: harness %s, model run %s\n", name, harness[name], model[name]; \
+	      if (!(name in harness) || harness[name] != model[name]) bad = 1 } \
+	    printf "shots failing under both: harness %s, model run %s\n", harness_both, model_both; \
+	    if (harness_both == "" || harness_both != model_both) bad = 1; \
+	    exit bad }' $$log $(RUNS)/$@/model.log || { echo "FAIL $@: the failure counts differ from the model run or could not be read"; exit 1; }; \
+	echo "$@: $$shots shots under each setting, records and failure counts equal to the model run"
+	@touch $(RUNS)/$@/.passed
