@@ -20,8 +20,8 @@ described in the test plan but does not run yet. Unit tests named here are
 kept by their units, and their results are not recorded in this table.
 The results of cases 1 to 20 were obtained on the design of release 1.0,
 before integer edge weights, and have not been repeated on the weighted
-design. Cases 21 to 24 name runs on the redesigned tile. The tests of cases
-25 to 27 have not run yet.
+design. Cases 21 to 24 name runs on the redesigned tile. Cases 25 to 27 name runs
+on the correlated RTL (commit 4ad1690).
 
 .. csv-table::
    :header: No., Failing case, Severity, Fix, Covered by
@@ -51,6 +51,6 @@ design. Cases 21 to 24 name runs on the redesigned tile. The tests of cases
    22, "The peeling engine section said the contact pass starts in the cycle after the root's response, but a boundary root is never read: the only response is the sampled vertex's, which shows root 0. The checker of the pass's first beat needs that exact cycle.", documentation, "The pass starts in the cycle after the response of the sampled vertex whose root is 0.", "The peel checker asserts the first beat, the order of the beats and the settling after them (``a_contact_first``, ``a_contact_no_gap``, ``a_boundary_settled``), ``make test-peel``."
    23, "A parity toggle that lands on a vertex that has meanwhile adopted a smaller root and finished its MERGE scan: if it only flipped parity, the vertex would hold parity 1 with busy clear, no token would be reported, the odd flag and the GROW list (both parity with busy clear, no root check) would see it, and GROW would grow a cluster that is not odd.", "wrong result if the rule were missing", "The rule was in the tile but not stated: a toggle on a vertex that is no longer its own root also sets busy, so its next MERGE scan reports the token. The tile section now states it.", "The stray toggle case of ``make test-tile`` (a toggle on ID 5 whose root is 3 turns into a token for root 3, at both cycle parities), and the tile checker's word checks."
    24, "The gather of a two-layer non-final window whose only boundary contact is the up edge of its top layer needs the up entry of the response's boundary roles to find the parent port, and the documents said the roles come from the spatial role pins.", documentation, "The tile forms the time entries of the response roles, the open time boundary included, from the target's layer and the window's configuration as the read passes stage 1. The tile section now says so.", "``make test-top-d3-review-tile`` (two-layer windows whose newest layer meets the open time boundary under unequal weights, bit-exact) and the contact cases of ``make test-tile`` on the open time boundary."
-   25, "A mark on the wrong boundary qubit. At d = 3 a lone Y on (1, 0) fires only the X stabilizer (1, 1), whose boundary edges (0, 0) and (1, 0) fill together, and the peeling engine takes the lower port, so the X decode emits (0, 0). A mark on (0, 0) alone joins the Z stabilizer (1, 0) to the boundary and leaves the Z stabilizer (2, 1) to grow to the bottom row, and the Z decode flips qubits (0, 0) and (2, 1), which with the error on (1, 0) make a logical X.", wrong result, "A mark on either boundary qubit of a boundary X vertex marks both (the boundary pairs of the specification). The Z decode then starts with (0, 0) and (1, 0) erased and corrects (1, 0) without a growth step.", "``make test-top-d3-corr-review`` and ``make test-top-d5-corr-review`` (a Y on each boundary qubit of each boundary vertex, both sides, at d = 3 and 5, bit-exact against the model and with no logical error), and the same cases in ``make test-model``. Planned."
-   26, "Marks from the buffer region would depend on an unrelated cluster. Every boundary cluster shares root 0, so when a boundary cluster of the commit region is peeled, the engine walks the boundary clusters of the buffer region with it and emits their edges before the commit rule discards them. A Y beside the boundary in the buffer region would be marked only when some unrelated boundary cluster sits in the commit region.", inconsistent result, "Marks are the committed X corrections only, the mask rows of the commit layers. A buffer-region round is marked when a later window commits it.", "``make test-top-d3-corr-review`` (a buffer-region Y beside an unrelated boundary cluster in the commit region, and the same Y without that cluster, each bit-exact against the model). ``make test-model`` requires the same Z decode of the Y's rounds in both. Planned."
-   27, "Weight 0 assumes that Y errors are about as likely as Z errors. Under independent X and Z flips a qubit that the X decode corrected carries an X flip only as often as any other qubit. At d = 3 with Z on (0, 0) and X on (1, 0) and no Y, the X decode flips (0, 0), and the mark on (0, 0) erases a Z-graph edge that no X error backs. Here the widened mark on (1, 0) happens to cover the X error and the decode is right, but with Z on (0, 0) and X on (2, 0) the same two erased edges join the Z stabilizer (2, 1) to the top boundary and leave a logical X, which the decode without correlation avoids.", accuracy loss, "The specification says that correlation suits depolarizing-like noise and stays off otherwise, and the interface says when software sets CORR.", "``make accuracy-corr`` runs independent X and Z flips beside the depolarizing runs, correlation on against off on the same shots, and reports what it shows. The case of Z on (0, 0) and X on (1, 0) runs in ``make test-model`` and, bit-exact, in ``make test-top-d3-corr-review``. Planned."
+   25, "A mark on the wrong boundary qubit. At d = 3 a lone Y on (1, 0) fires only the X stabilizer (1, 1), whose boundary edges (0, 0) and (1, 0) fill together, and the peeling engine takes the lower port, so the X decode emits (0, 0). A mark on (0, 0) alone joins the Z stabilizer (1, 0) to the boundary and leaves the Z stabilizer (2, 1) to grow to the bottom row, and the Z decode flips qubits (0, 0) and (2, 1), which with the error on (1, 0) make a logical X.", wrong result, "A mark on either boundary qubit of a boundary X vertex marks both (the boundary pairs of the specification). The Z decode then starts with (0, 0) and (1, 0) erased and corrects (1, 0) without a growth step.", "``make test-top-d3-corr-review`` and ``make test-top-d5-corr-review`` (a Y on each boundary qubit of each boundary vertex, both sides, at d = 3 and 5, bit-exact against the model and with no logical error), and the same cases in ``make test-model``. All pass."
+   26, "Marks from the buffer region would depend on an unrelated cluster. Every boundary cluster shares root 0, so when a boundary cluster of the commit region is peeled, the engine walks the boundary clusters of the buffer region with it and emits their edges before the commit rule discards them. A Y beside the boundary in the buffer region would be marked only when some unrelated boundary cluster sits in the commit region.", inconsistent result, "Marks are the committed X corrections only, the mask rows of the commit layers. A buffer-region round is marked when a later window commits it.", "``make test-top-d3-corr-review`` (a buffer-region Y beside an unrelated boundary cluster in the commit region, and the same Y without that cluster, each bit-exact against the model). ``make test-model`` requires the same Z decode of the Y's rounds in both. Both pass."
+   27, "Weight 0 assumes that Y errors are about as likely as Z errors. Under independent X and Z flips a qubit that the X decode corrected carries an X flip only as often as any other qubit. At d = 3 with Z on (0, 0) and X on (1, 0) and no Y, the X decode flips (0, 0), and the mark on (0, 0) erases a Z-graph edge that no X error backs. Here the widened mark on (1, 0) happens to cover the X error and the decode is right, but with Z on (0, 0) and X on (2, 0) the same two erased edges join the Z stabilizer (2, 1) to the top boundary and leave a logical X, which the decode without correlation avoids.", accuracy loss, "The specification says that correlation suits depolarizing-like noise and stays off otherwise, and the interface says when software sets CORR.", "``make accuracy-corr`` runs independent X and Z flips beside the depolarizing runs, correlation on against off on the same shots, and reports what it shows. The case of Z on (0, 0) and X on (1, 0) runs in ``make test-model`` and, bit-exact, in ``make test-top-d3-corr-review``. At d = 5 correlation lowers the shot failure rate under depolarizing noise (9.15e-3 against 1.13e-2) and raises it under independent flips (1.48e-2 against 1.16e-2), intervals apart in both."

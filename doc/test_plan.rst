@@ -341,7 +341,7 @@ for every expected record.
 
    seed, value, "seed of the noise, gaps, backpressure and the random initial state"
    cover, names, cover points that must be hit by the end of the case
-   config, "dist, win, basis (x, z, both), codecap, erasure, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, ``auto`` for the wait of the previous anchor, or ``auto2`` for the one before it), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
+   config, "dist, win, basis (x, z, both), codecap, erasure, corr, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, ``auto`` for the wait of the previous anchor, or ``auto2`` for the one before it), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
    check_config, none, "waits for a write started with ``at`` and reads STATUS, CONFIG and ACTIVE against the model"
    clear_status, value, "once the input is idle, writes STATUS with ones to clear BAD_CONFIG and EPOCH_FULL, or the bits of ``value``"
    weights, "value, ppm, x, z, expect, at", "writes WEIGHTS once the input is idle and reads it back, either a raw ``value`` or the weights that the interface's example rule gives for four class probabilities in ppm (``ppm`` for both bases, or ``x`` and ``z``); ``expect`` checks the word, and ``at`` times the write as for ``config``"
@@ -349,11 +349,13 @@ for every expected record.
    input_stall, below, "waits for the input to be idle and fails when ``s_axis_tready`` stayed low against a beat for ``below`` cycles or more since the last such step"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
    period, cycles, "writes ROUND_PERIOD, checks the read-back and passes it to the model; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
-   noise, "data, meas, erase, independent", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``; the final round of a run has no measurement error"
+   noise, "data, meas, erase, independent, px, py, pz", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``, or with ``px``, ``py`` and ``pz`` an X, Y or Z error from one draw per qubit; the final round of a run has no measurement error"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
-   run (paced), "streams, rounds, final, pace, starts, offsets, progress", "with ``pace`` set, every stream sends one round per ``pace`` cycles from its own start, ``starts`` slots of ``pace`` plus ``offsets`` cycles after the step begins; ``progress`` prints a line every so many rounds"
-   error, "stream, pauli, qubit", injects a data error before the stream's next round
+   run (paced), "streams, rounds, final, pace, starts, offsets, progress, no_logical", "with ``pace`` set, every stream sends one round per ``pace`` cycles from its own start, ``starts`` slots of ``pace`` plus ``offsets`` cycles after the step begins; ``progress`` prints a line every so many rounds"
+   error, "stream, pauli (x, y, z), qubit, where, layer", "injects a data error before the stream's next round (a Y flips the qubit in both bases); ``where`` (commit or buffer) and ``layer`` check that the round lands there in its first window"
+   erase, "stream, qubit", sets one erasure flag in the stream's next round
+   expect_frame, "pauli, qubits", "after ``check``, compares the frame built from the records with the named physical qubits"
    overflow, "stream or streams, extra, final_every, limit", "unmasks OVERFLOW, holds the output, sends rounds round robin over the streams until every one has dropped a round, then ``extra`` more per stream with finals among them, each round classified by DROP_OVF; checks OVERFLOW and ``irq``, releases, waits for every record and clears the flag"
    bad_packet, "stream, kind (short, long, stream), final", "sends a packet that must be dropped for framing"
    bad_packet (timed), "tlast, busy (first, inside, last, after)", "``tlast`` requires the TLAST beat ``tlast`` cycles after the first beat, for a write placed from that beat. ``busy`` reads STATUS with the read address accepted in the first beat's cycle (BUSY low), in a later cycle while the next beat is held back (high), in the TLAST cycle (high) or in the cycle after it (low); a read before the packet must find BUSY low. DROP_FRAME is compared with the model's count rather than read before the packet, so the packet may anchor a placed write"
@@ -361,7 +363,7 @@ for every expected record.
    overflow_round, "stream, final, tlast", "sends one round that the case expects to be dropped for overflow, hands it to the model as a drop at its TLAST and fails unless DROP_OVF and OVERFLOW show the drop"
    expect_status, "overflow, framing, bad_config, epoch_full, pending, busy", "once the input is idle, reads STATUS and checks each named bit against 0 or 1"
    partial, "stream, beats", sends the opening beats of a packet only
-   reset, cycles, "resets the block in mid-traffic and restarts the model"
+   reset, "cycles, after (z_load, x_end), delay", "resets the block in mid-traffic and restarts the model; with ``after`` the reset comes ``delay`` cycles after the probe sees the next Z LOAD command or the end of an X decode"
    hold / release / idle, cycles, output hold and plain waiting
    irq, none, "interrupt masking and W1C"
    check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
@@ -383,9 +385,19 @@ bit for bit. With CORR 0 the block must stay bit-exact and cycle-exact, so
 every existing target must print the same cycle counts, latency lines and
 WORST_CYC as on the RTL before the feature (commit 0dd32a3).
 
-None of the targets below has run on the correlated RTL yet. Their results
-will be entered here as they run, and until then the design review lists
-its cases 25 to 27 as planned.
+The four unit targets below pass on the correlated RTL (commits 9714d64 to
+4ad1690), with every earlier check of each unit unchanged. With CORR 0 the
+commit unit and the window manager were also run in lockstep against their
+RTL before the feature, outside the tree, with no output differing over
+about 450,000 cycles per seed (commit unit, seeds 1 to 12, zeroed and
+random start state) and 4.5 to 6.9 million compares per build (window
+manager, three builds). The distance-5 cases of ``make test-top-d5-dist``
+and ``make test-top-d5-weights-mixed`` print the same cycle counts, latency
+lines and WORST_CYC on commit 4531c5f as on commit 2fafef7, and every one of
+the 92 earlier harness cases (37 at full size, 40 on the distance-5 build,
+14 on the distance-3 build and the corner cases on the three-slice build)
+gives the same log, cover counts included, on the correlated RTL and
+harness as on commit 0dd32a3 with its harness.
 
 .. csv-table::
    :header: Target, What the correlated cases check
@@ -397,9 +409,13 @@ its cases 25 to 27 as planned.
 
 Every existing check of these four targets must still pass unchanged.
 
-The bound checkers gain the following assertions. Each is to be seen firing
-on a copy of its checker or of the design kept outside the tree, a
-deliberate test bug, and the result is entered here when it has been run.
+The bound checkers gain the following assertions. Each was seen firing on
+a copy of the design or of its testbench kept outside the tree, with a
+deliberate test bug aimed at it (eleven copies for the commit unit's rules
+and eleven for the window manager's). The testbenches alone miss three of
+the commit unit's bugs (a record withdrawn while a write-back waits, a
+re-read held back until the marks are done, and an end beat that no longer
+waits for the last fold write), which only the checker catches.
 
 .. csv-table::
    :header: Checker, Assertion
@@ -431,13 +447,23 @@ they check, and their targets join ``TEST_TARGETS`` with their case files.
    review cases, "d = 3 and d = 5", "a Y on each boundary qubit of each boundary vertex on both sides, alone in a commit layer, bit-exact and with no logical error in the frames and observables; a buffer-region Y beside an unrelated boundary cluster in the commit region and the same without it; Z on (0, 0) with X on (1, 0) and no Y at d = 3"
    placed Y errors, "d = 3 or 5", "a Y in a commit layer, in the buffer region, and on both sides of the commit line in rounds next to each other"
    marks and erasure, "d = 3 or 5", "marks with erasure on and off, a mark on a qubit that is already erased, and marks under unequal class weights"
-   epoch rule, full size, "CORR and BASIS changed in mid-run on one stream while another stream drains, and a set with CORR 1 and one basis refused with BAD_CONFIG, nothing changed"
-   traffic, full size, "four streams at d = 9 with CORR 1; the output held until ingest overflows"
+   epoch rule, "d = 5, two streams", "CORR and BASIS changed in mid-run on one stream while another stream drains, and a set with CORR 1 and one basis refused with BAD_CONFIG, nothing changed"
+   traffic, "full size; d = 5, two streams", "four streams at d = 9 with CORR 1 (full size); the output held until ingest overflows (d = 5)"
    reset, "d = 3 or 5", "a reset of one cycle while the Z LOAD reads marks, then new runs compared with a fresh model"
    generated, every distance, "Y errors with CORR 1 at every distance from 3 to 17, depolarizing and separate X, Y and Z rates, erasure on and off, random weights; a few fixed seeds in CI and a longer run outside it"
 
+With ``no_logical=1`` on a run the harness also fails on any logical flip
+of the corrected state. Every case above passes bit-exact on commit f80023c, in CI as
+``make test-top-d3-corr``, ``make test-top-d3-corr-review``, ``make
+test-top-d5-corr``, ``make test-top-d5-corr-review``, ``make
+test-top-d9x4-corr``, ``make test-top-d5-corr-random`` and ``make
+test-top-full-corr-random``. The harness also requires that the X records
+of a correlated window pause for at most one cycle per layer while
+``m_axis_tready`` is high, and that the records of every other window do
+not pause at all.
+
 The targets of the requirements are measured by dedicated runs outside CI,
-like those of "Targets" below.
+like those of "Targets" below. Their figures are in the README.
 
 .. csv-table::
    :header: Target, Run, Passes when
