@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <random>
 #include <set>
@@ -87,6 +88,21 @@ class CaseRunner {
   void step_accuracy_corr(const Step& step);
   void select_weights(uint32_t word);
   void select_correlation(bool on);
+
+  // Shot counts and budget of an accuracy step run under several settings
+  struct ShotPlan {
+    long shots = 0;
+    long block = 0;
+    long chunk = 0;
+    uint64_t seed = 0;
+    double minutes = 0;
+    long progress = 0;
+    long ahead = 0;
+  };
+  ShotPlan shot_plan(const Step& step, int distance, long default_shots) const;
+  void run_settings(const std::string& title, int distance, const kuf::NoiseRates& rates,
+                    const ShotPlan& plan, const std::vector<std::string>& labels,
+                    const std::function<void(size_t)>& select);
   void send_shot(kuf::NoisyStream& source, int distance, size_t backlog);
   int shot_failures(const kuf::NoisyStream& source);
   void step_bad_packet(const Step& step);
@@ -1243,10 +1259,8 @@ int CaseRunner::shot_failures(const kuf::NoisyStream& source) {
   return (bad_x ? 1 : 0) | (bad_z ? 2 : 0);
 }
 
-// The shots of the model's weighted accuracy run: data and measurement
-// errors apart, blocks of shots each seeded as the model seeds them, and
-// every chunk of a block sent once under each weight setting, so that all
-// settings see the same shots when the budget runs out.
+// The shots of the model's weighted accuracy run, data and measurement
+// errors apart, under each weight setting
 void CaseRunner::step_accuracy_weights(const Step& step) {
   tb_->wait_input_idle();
   const kuf::Config config = tb_->model().next_packet_config();
@@ -1277,13 +1291,34 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
   }
   expect(!settings.empty(), "weights= needs at least one setting");
 
-  const long shots = number(step, "shots", 4000000);
-  const long block = number(step, "block", 500);
-  const long chunk = number(step, "chunk", 20);
-  const uint64_t seed = static_cast<uint64_t>(number(step, "seed", 1));
-  const double minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
-  const long progress = number(step, "progress", 0);
-  expect(shots > 0 && block > 0 && chunk > 0, "shots, block and chunk must be positive");
+  const ShotPlan plan = shot_plan(step, d, 4000000);
+  std::printf("  weighted accuracy shots at d %d: data errors %ld ppm, measurement errors %ld ppm, "
+              "seed %llu, blocks of %ld, chunks of %ld, %ld shots in flight\n",
+              d, data_ppm, measurement_ppm, static_cast<unsigned long long>(plan.seed), plan.block,
+              plan.chunk, plan.ahead + 1);
+  std::fflush(stdout);
+
+  std::vector<std::string> labels;
+  for (uint32_t word : settings) {
+    char label[32];
+    std::snprintf(label, sizeof label, "weights 0x%08x", word);
+    labels.push_back(label);
+  }
+  run_settings("weighted", d, rates, plan, labels,
+               [&](size_t s) { select_weights(settings[s]); });
+}
+
+CaseRunner::ShotPlan CaseRunner::shot_plan(const Step& step, int distance,
+                                           long default_shots) const {
+  ShotPlan plan;
+  plan.shots = number(step, "shots", default_shots);
+  plan.block = number(step, "block", 500);
+  plan.chunk = number(step, "chunk", 20);
+  plan.seed = static_cast<uint64_t>(number(step, "seed", 1));
+  plan.minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
+  plan.progress = number(step, "progress", 0);
+  expect(plan.shots > 0 && plan.block > 0 && plan.chunk > 0,
+         "shots, block and chunk must be positive");
 
   // The stream's round slots (the smallest power of two holding W + 6 rounds
   // of the build) hold the shot being sent and the shots whose records have
@@ -1291,44 +1326,48 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
   const kuf::BuildSize build = tb::build_size();
   int slots = 1;
   while (slots < build.max_window + 6) slots *= 2;
-  const long ahead = std::min<long>(2, slots / (d + 1) - 1);
-  expect(ahead >= 1, "the build's round slots do not hold two shots at this distance");
-  const size_t records_per_shot = static_cast<size_t>(2 * (d + 1));
-  const size_t backlog = static_cast<size_t>(ahead) * records_per_shot;
+  plan.ahead = std::min<long>(2, slots / (distance + 1) - 1);
+  expect(plan.ahead >= 1, "the build's round slots do not hold two shots at this distance");
+  return plan;
+}
 
+// Blocks of shots seeded as the model seeds them, every chunk of a block sent
+// once under each setting, so that all settings see the same shots when the
+// budget runs out
+void CaseRunner::run_settings(const std::string& title, int distance,
+                              const kuf::NoiseRates& rates, const ShotPlan& plan,
+                              const std::vector<std::string>& labels,
+                              const std::function<void(size_t)>& select) {
+  const int d = distance;
+  const size_t backlog = static_cast<size_t>(plan.ahead) * static_cast<size_t>(2 * (d + 1));
   const auto wall_start = std::chrono::steady_clock::now();
   auto elapsed = [&]() {
     return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
   };
-  std::printf("  weighted accuracy shots at d %d: data errors %ld ppm, measurement errors %ld ppm, "
-              "seed %llu, blocks of %ld, chunks of %ld, %ld shots in flight\n",
-              d, data_ppm, measurement_ppm, static_cast<unsigned long long>(seed), block, chunk,
-              ahead + 1);
-  std::fflush(stdout);
 
   struct Tally {
     long fail_x = 0;
     long fail_z = 0;
     long fail = 0;
   };
-  std::vector<Tally> tallies(settings.size());
+  std::vector<Tally> tallies(labels.size());
   long in_every = 0;
   const uint64_t records_before = tb_->records_checked;
   kuf::NoisyStream source(d, rates, 0);
   long shot = 0;
-  long next_report = progress;
-  while (shot < shots && elapsed() < 60.0 * minutes) {
-    const long block_index = shot / block;
-    if (shot % block == 0) {
-      source = kuf::NoisyStream(d, rates, seed * 1000003ULL + static_cast<uint64_t>(d) * 7919ULL +
-                                              static_cast<uint64_t>(block_index) * 104729ULL);
+  long next_report = plan.progress;
+  while (shot < plan.shots && elapsed() < 60.0 * plan.minutes) {
+    const long block_index = shot / plan.block;
+    if (shot % plan.block == 0) {
+      source = kuf::NoisyStream(d, rates, kuf::block_seed(plan.seed, d, block_index));
     }
-    const long count = std::min({chunk, shots - shot, (block_index + 1) * block - shot});
+    const long count =
+        std::min({plan.chunk, plan.shots - shot, (block_index + 1) * plan.block - shot});
     const kuf::NoisyStream chunk_start = source;
     std::vector<int> failed_every(static_cast<size_t>(count), 1);
-    for (size_t s = 0; s < settings.size(); ++s) {
+    for (size_t s = 0; s < labels.size(); ++s) {
       source = chunk_start;
-      select_weights(settings[s]);
+      select(s);
       for (long n = 0; n < count; ++n) {
         send_shot(source, d, backlog);
         const int failed = shot_failures(source);
@@ -1340,8 +1379,8 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
     }
     for (int failed : failed_every) in_every += failed;
     shot += count;
-    if (progress > 0 && shot >= next_report) {
-      next_report += progress;
+    if (plan.progress > 0 && shot >= next_report) {
+      next_report += plan.progress;
       std::printf("  d %d: %ld shots under each setting, %llu records checked, cycle %llu, %.0f s\n",
                   d, shot, static_cast<unsigned long long>(tb_->records_checked),
                   static_cast<unsigned long long>(tb_->cycle()), elapsed());
@@ -1350,12 +1389,13 @@ void CaseRunner::step_accuracy_weights(const Step& step) {
   }
   tb_->wait_input_idle();
   tb_->drain(drain_limit_);
-  std::printf("  weighted accuracy shots at d %d: %ld of %ld ran on the RTL under each of %zu "
+  std::printf("  %s accuracy shots at d %d: %ld of %ld ran on the RTL under each of %zu "
               "settings%s, %llu records checked, %.0f s\n",
-              d, shot, shots, settings.size(), shot < shots ? " (stopped by the time budget)" : "",
+              title.c_str(), d, shot, plan.shots, labels.size(),
+              shot < plan.shots ? " (stopped by the time budget)" : "",
               static_cast<unsigned long long>(tb_->records_checked - records_before), elapsed());
-  for (size_t s = 0; s < settings.size(); ++s) {
-    std::printf("    weights 0x%08x: model failures X %ld, Z %ld, either %ld\n", settings[s],
+  for (size_t s = 0; s < labels.size(); ++s) {
+    std::printf("    %s: model failures X %ld, Z %ld, either %ld\n", labels[s].c_str(),
                 tallies[s].fail_x, tallies[s].fail_z, tallies[s].fail);
   }
   std::printf("    shots failing under every setting: %ld\n", in_every);
@@ -1377,11 +1417,9 @@ void CaseRunner::select_correlation(bool on) {
          "the next packet does not carry the CORR just written");
 }
 
-// The shots of the model's correlated accuracy run (kuf_model_run corr):
-// depolarizing or independent data errors and measurement errors, blocks of
-// shots seeded as the model seeds them, and every chunk of a block sent once
-// under each CORR setting, so that both settings see the same shots when the
-// budget runs out
+// The shots of the model's correlated accuracy run (kuf_model_run corr),
+// depolarizing or independent data errors and measurement errors, under each
+// CORR setting
 void CaseRunner::step_accuracy_corr(const Step& step) {
   tb_->wait_input_idle();
   const kuf::Config config = tb_->model().next_packet_config();
@@ -1409,87 +1447,20 @@ void CaseRunner::step_accuracy_corr(const Step& step) {
   expect(!settings.empty(), "corr= needs at least one setting");
   for (int setting : settings) expect(setting == 0 || setting == 1, "corr= takes 0 and 1");
 
-  const long shots = number(step, "shots", 2000);
-  const long block = number(step, "block", 500);
-  const long chunk = number(step, "chunk", 20);
-  const uint64_t seed = static_cast<uint64_t>(number(step, "seed", 1));
-  const double minutes = minutes_override_ >= 0 ? minutes_override_ : real(step, "minutes", 60);
-  const long progress = number(step, "progress", 0);
-  expect(shots > 0 && block > 0 && chunk > 0, "shots, block and chunk must be positive");
-
-  // As in the weighted shots, the stream's round slots hold the shot being
-  // sent and at most two whose records have not all left
-  const kuf::BuildSize build = tb::build_size();
-  int slots = 1;
-  while (slots < build.max_window + 6) slots *= 2;
-  const long ahead = std::min<long>(2, slots / (d + 1) - 1);
-  expect(ahead >= 1, "the build's round slots do not hold two shots at this distance");
-  const size_t backlog = static_cast<size_t>(ahead) * static_cast<size_t>(2 * (d + 1));
-
-  const auto wall_start = std::chrono::steady_clock::now();
-  auto elapsed = [&]() {
-    return std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
-  };
+  const ShotPlan plan = shot_plan(step, d, 2000);
   std::printf("  correlated accuracy shots at d %d: %s data errors %ld ppm, measurement errors %ld "
               "ppm, seed %llu, blocks of %ld, chunks of %ld, %ld shots in flight\n",
-              d, noise.c_str(), data_ppm, measurement_ppm, static_cast<unsigned long long>(seed),
-              block, chunk, ahead + 1);
+              d, noise.c_str(), data_ppm, measurement_ppm,
+              static_cast<unsigned long long>(plan.seed), plan.block, plan.chunk, plan.ahead + 1);
   std::fflush(stdout);
 
-  struct Tally {
-    long fail_x = 0;
-    long fail_z = 0;
-    long fail = 0;
-  };
-  std::vector<Tally> tallies(settings.size());
-  long in_every = 0;
-  const uint64_t records_before = tb_->records_checked;
-  kuf::NoisyStream source(d, rates, 0);
-  long shot = 0;
-  long next_report = progress;
-  while (shot < shots && elapsed() < 60.0 * minutes) {
-    const long block_index = shot / block;
-    if (shot % block == 0) {
-      source = kuf::NoisyStream(d, rates, kuf::block_seed(seed, d, block_index));
+  std::vector<std::string> labels;
+  for (int setting : settings) labels.push_back(setting ? "correlation on" : "correlation off");
+  run_settings("correlated", d, rates, plan, labels, [&](size_t s) {
+    if (tb_->model().next_packet_config().correlation != (settings[s] != 0)) {
+      select_correlation(settings[s] != 0);
     }
-    const long count = std::min({chunk, shots - shot, (block_index + 1) * block - shot});
-    const kuf::NoisyStream chunk_start = source;
-    std::vector<int> failed_every(static_cast<size_t>(count), 1);
-    for (size_t s = 0; s < settings.size(); ++s) {
-      source = chunk_start;
-      if (tb_->model().next_packet_config().correlation != (settings[s] != 0)) {
-        select_correlation(settings[s] != 0);
-      }
-      for (long n = 0; n < count; ++n) {
-        send_shot(source, d, backlog);
-        const int failed = shot_failures(source);
-        tallies[s].fail_x += failed & 1;
-        tallies[s].fail_z += (failed >> 1) & 1;
-        tallies[s].fail += failed ? 1 : 0;
-        failed_every[static_cast<size_t>(n)] &= failed ? 1 : 0;
-      }
-    }
-    for (int failed : failed_every) in_every += failed;
-    shot += count;
-    if (progress > 0 && shot >= next_report) {
-      next_report += progress;
-      std::printf("  d %d: %ld shots under each setting, %llu records checked, cycle %llu, %.0f s\n",
-                  d, shot, static_cast<unsigned long long>(tb_->records_checked),
-                  static_cast<unsigned long long>(tb_->cycle()), elapsed());
-      std::fflush(stdout);
-    }
-  }
-  tb_->wait_input_idle();
-  tb_->drain(drain_limit_);
-  std::printf("  correlated accuracy shots at d %d: %ld of %ld ran on the RTL under each of %zu "
-              "settings%s, %llu records checked, %.0f s\n",
-              d, shot, shots, settings.size(), shot < shots ? " (stopped by the time budget)" : "",
-              static_cast<unsigned long long>(tb_->records_checked - records_before), elapsed());
-  for (size_t s = 0; s < settings.size(); ++s) {
-    std::printf("    correlation %s: model failures X %ld, Z %ld, either %ld\n",
-                settings[s] ? "on" : "off", tallies[s].fail_x, tallies[s].fail_z, tallies[s].fail);
-  }
-  std::printf("    shots failing under every setting: %ld\n", in_every);
+  });
 }
 
 CaseRunner::CounterBase CaseRunner::model_totals() const {

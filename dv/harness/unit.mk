@@ -406,27 +406,39 @@ ACCURACY_D5_CASE ?= $(HARNESS_CASES)/accuracy_weights_rtl_d5.txt
 # The model's makefile is read after this one, so its folder is named here
 ACCURACY_D5_MODEL := $(BUILD)/model/kuf_model_run
 
-.PHONY: target-accuracy-weights-rtl-d5
-target-accuracy-weights-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
+# The harness run of an accuracy case on the distance-5 build: case file
+define accuracy_d5_run
 	@rm -rf $(RUNS)/$@
 	@start=$$(date +%s); \
 	if ! $(COVERAGE_RUN) $(RUNS)/$@/run.d5 $(HARNESS_D5_BIN) \
-	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(abspath $(ACCURACY_D5_CASE)); then \
+	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(abspath $(1)); then \
 	  echo "FAIL $@: the harness run failed"; exit 1; fi; \
 	echo "$@: harness run took $$(( $$(date +%s) - start )) s"
-	@log=$(RUNS)/$@/run.d5/run.log; \
-	set -- $$(sed -n 's/^  weighted accuracy shots at d \([0-9]*\): data errors \([0-9]*\) ppm, measurement errors \([0-9]*\) ppm, seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5/p' $$log); \
-	if [ $$# -ne 5 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
-	distance=$$1 data=$$2 measurement=$$3 seed=$$4 block=$$5; \
-	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
-	set -- $$(sed -n 's/^  weighted accuracy shots at d [0-9]*: \([0-9]*\) of \([0-9]*\) ran on the RTL under each of \([0-9]*\) settings, .*/\1 \2 \3/p' $$log); \
+endef
+
+# Shell lines that set shots from the harness log (log) of an accuracy step
+# (weighted or correlated) and fail the target when a shot did not run under
+# both settings or a residual check was missed
+define accuracy_d5_shots
+	set -- $$(sed -n 's/^  $(1) accuracy shots at d [0-9]*: \([0-9]*\) of \([0-9]*\) ran on the RTL under each of \([0-9]*\) settings, .*/\1 \2 \3/p' $$log); \
 	if [ $$# -ne 3 ] || [ "$$1" != "$$2" ] || [ "$$3" != 2 ]; then \
 	  echo "FAIL $@: not every shot ran under both settings"; exit 1; fi; \
 	shots=$$1; \
 	set -- $$(sed -n 's/^  [0-9]* records and \([0-9]*\) windows checked, \([0-9]*\) residual checks of a run and basis passed (\([0-9]*\) run bases.*/\1 \2 \3/p' $$log); \
 	if [ $$# -ne 3 ]; then echo "FAIL $@: no totals line in $$log"; exit 1; fi; \
 	if [ "$$2" != $$(( 4 * shots )) ] || [ "$$3" != 0 ]; then \
-	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi; \
+	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi
+endef
+
+.PHONY: target-accuracy-weights-rtl-d5
+target-accuracy-weights-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
+	$(call accuracy_d5_run,$(ACCURACY_D5_CASE))
+	@log=$(RUNS)/$@/run.d5/run.log; \
+	set -- $$(sed -n 's/^  weighted accuracy shots at d \([0-9]*\): data errors \([0-9]*\) ppm, measurement errors \([0-9]*\) ppm, seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5/p' $$log); \
+	if [ $$# -ne 5 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
+	distance=$$1 data=$$2 measurement=$$3 seed=$$4 block=$$5; \
+	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
+	$(call accuracy_d5_shots,weighted); \
 	status=0; \
 	$(ACCURACY_D5_MODEL) weights --distance $$distance --shots $$shots --data-ppm $$data \
 	  --measurement-ppm $$measurement --seed $$seed --min-failures 0 --threads 1 \
@@ -548,25 +560,13 @@ ACCURACY_CORR_D5_CASE ?= $(HARNESS_CASES)/accuracy_corr_rtl_d5.txt
 
 .PHONY: target-accuracy-corr-rtl-d5
 target-accuracy-corr-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
-	@rm -rf $(RUNS)/$@
-	@start=$$(date +%s); \
-	if ! $(COVERAGE_RUN) $(RUNS)/$@/run.d5 $(HARNESS_D5_BIN) \
-	    +defs=$(ROOT)/rtl/include/kuf_defs.vh $(abspath $(ACCURACY_CORR_D5_CASE)); then \
-	  echo "FAIL $@: the harness run failed"; exit 1; fi; \
-	echo "$@: harness run took $$(( $$(date +%s) - start )) s"
+	$(call accuracy_d5_run,$(ACCURACY_CORR_D5_CASE))
 	@log=$(RUNS)/$@/run.d5/run.log; \
 	set -- $$(sed -n 's/^  correlated accuracy shots at d \([0-9]*\): \([a-z]*\) data errors \([0-9]*\) ppm, measurement errors \([0-9]*\) ppm, seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5 \6/p' $$log); \
 	if [ $$# -ne 6 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
 	distance=$$1 noise=$$2 data=$$3 measurement=$$4 seed=$$5 block=$$6; \
 	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
-	set -- $$(sed -n 's/^  correlated accuracy shots at d [0-9]*: \([0-9]*\) of \([0-9]*\) ran on the RTL under each of \([0-9]*\) settings, .*/\1 \2 \3/p' $$log); \
-	if [ $$# -ne 3 ] || [ "$$1" != "$$2" ] || [ "$$3" != 2 ]; then \
-	  echo "FAIL $@: not every shot ran under both settings"; exit 1; fi; \
-	shots=$$1; \
-	set -- $$(sed -n 's/^  [0-9]* records and \([0-9]*\) windows checked, \([0-9]*\) residual checks of a run and basis passed (\([0-9]*\) run bases.*/\1 \2 \3/p' $$log); \
-	if [ $$# -ne 3 ]; then echo "FAIL $@: no totals line in $$log"; exit 1; fi; \
-	if [ "$$2" != $$(( 4 * shots )) ] || [ "$$3" != 0 ]; then \
-	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi; \
+	$(call accuracy_d5_shots,correlated); \
 	status=0; \
 	$(ACCURACY_D5_MODEL) corr --distance $$distance --shots $$shots --noise $$noise \
 	  --data-ppm $$data --measurement-ppm $$measurement --seed $$seed --min-failures 0 \
