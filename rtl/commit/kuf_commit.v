@@ -569,7 +569,6 @@ module kuf_commit #(
   wire                         restart_pending;
   wire                         restart_now;
   wire                         update_pauli;
-  wire [        DATA_BITS-1:0] update_mask;
   wire                         update_flip;
   reg  [          STREAMS-1:0] frame_x_valid_reg;
   reg  [          STREAMS-1:0] frame_z_valid_reg;
@@ -586,7 +585,6 @@ module kuf_commit #(
   assign update_pauli = !win_z;
   assign restart_pending = (read_layer_reg == {LAYER_W{1'b0}}) && win_restart_reg;
   assign restart_now = rec_fire && restart_pending;
-  assign update_mask = row_mask;
   assign update_flip = rec_flip_reg;
   assign obs_old = win_z ?
       (obs_z_valid_reg[win_stream_reg] && obs_z_reg[win_stream_reg]) :
@@ -664,10 +662,10 @@ module kuf_commit #(
 
       always @(posedge clk) begin
         if (hit && update_pauli) begin
-          frame_z_reg <= old_z ^ update_mask[WIDTH-1:0];
+          frame_z_reg <= old_z ^ row_mask[WIDTH-1:0];
         end
         if (hit && !update_pauli) begin
-          frame_x_reg <= old_x ^ update_mask[WIDTH-1:0];
+          frame_x_reg <= old_x ^ row_mask[WIDTH-1:0];
         end
       end
 
@@ -785,7 +783,7 @@ module kuf_commit #(
   assign rec_seq = rec_seq_reg;
   assign rec_logical = win_logical_reg;
   assign rec_distance = win_distance_reg;
-  assign rec_mask = update_mask;
+  assign rec_mask = row_mask;
   assign rec_flip = rec_flip_reg;
   assign rec_obs = obs_new;
 

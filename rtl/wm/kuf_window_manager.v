@@ -160,7 +160,7 @@ module kuf_window_manager #(
   wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot;
   wire [                      `KUF_BASIS_W-1:0] loader_basis;
   wire                                          loader_erasure;
-  wire                                          loader_corr;
+  wire                                          loader_marks;
   wire                                          loader_last;
   wire                                          loader_valid;
   wire [                      `KUF_LAYER_W-1:0] loader_layer;
@@ -272,7 +272,7 @@ module kuf_window_manager #(
       .loader_first_slot  (loader_first_slot),
       .loader_basis       (loader_basis),
       .loader_erasure     (loader_erasure),
-      .loader_corr        (loader_corr),
+      .loader_marks       (loader_marks),
       .loader_last        (loader_last),
       .marks_ready        (marks_ready),
       .cfg_distance       (cfg_distance),
@@ -325,7 +325,7 @@ module kuf_window_manager #(
       .distance      (cfg_distance),
       .basis         (loader_basis),
       .erasure       (loader_erasure),
-      .corr          (loader_corr),
+      .marks         (loader_marks),
       .br_valid      (br_valid),
       .br_addr       (br_addr),
       .br_ready      (br_ready),

@@ -27,7 +27,7 @@ module kuf_wm_loader #(
     input wire [                       `KUF_DIST_W-1:0] distance,
     input wire [                      `KUF_BASIS_W-1:0] basis,
     input wire                                          erasure,
-    input wire                                          corr,
+    input wire                                          marks,
 
     output wire                                        br_valid,
     output wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
@@ -122,7 +122,7 @@ module kuf_wm_loader #(
       marks_on_reg   <= 1'b0;
     end else if (start) begin
       req_active_reg <= 1'b1;
-      marks_on_reg   <= corr && (basis == `KUF_BASIS_Z);
+      marks_on_reg   <= marks;
     end else if (request_taken && row_last && req_layer_reg == layers_reg - 1'b1) begin
       req_active_reg <= 1'b0;
     end

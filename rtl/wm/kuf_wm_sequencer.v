@@ -52,7 +52,7 @@ module kuf_wm_sequencer #(
     output wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot,
     output wire [                      `KUF_BASIS_W-1:0] loader_basis,
     output wire                                          loader_erasure,
-    output wire                                          loader_corr,
+    output wire                                          loader_marks,
     input  wire                                          loader_last,
     input  wire                                          marks_ready,
 
@@ -384,7 +384,7 @@ module kuf_wm_sequencer #(
   assign loader_first_slot = first_seq_reg[`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0];
   assign loader_basis = basis_reg;
   assign loader_erasure = erasure_reg;
-  assign loader_corr = corr_reg;
+  assign loader_marks = marks_needed;
 
   assign cfg_distance = distance_reg;
   assign cfg_layers = layers_reg;
