@@ -72,7 +72,7 @@ names the stream, ``TLAST`` closes the round, and ``TUSER[0]`` of the
 ``TLAST`` beat marks the final round of a run. Packets of different streams
 must not interleave, and TID should stay constant within a packet.
 
-A packet holds up to three sections, each starting on a fresh 64-bit word.
+A packet holds up to six sections, each starting on a fresh 64-bit word.
 Bit ``k`` of a section is beat ``k / 64``, bit ``k % 64`` of that section.
 Bits past the end of a section are ignored.
 
@@ -82,25 +82,31 @@ Bits past the end of a section are ignored.
    X stabilizers, "(d*d - 1)/2", "``r * (d-1)/2 + m`` for array row ``r = 0..d`` and slot ``m = 0..(d-3)/2``, raw measurement of the X stabilizer in tile (``r``, ``m``)"
    Z stabilizers, "(d*d - 1)/2", "same index on the rotated array, the Z stabilizer that the rotation places in tile (``r``, ``m``)"
    erasure flags, "d*d, only with erasure on", "physical order ``r * d + c``"
+   data-qubit leakage flags, "d*d, only with LEAK on", "physical order ``r * d + c``"
+   X measure-qubit leakage flags, "(d*d - 1)/2, only with LEAK on", "as the X stabilizers"
+   Z measure-qubit leakage flags, "(d*d - 1)/2, only with LEAK on", "as the Z stabilizers"
 
 The rotation and the plaquette of every tile are in the specification,
 section "Geometry". At distance 3, X bits 0 to 3 are the X stabilizers at
 plaquettes (0, 2), (1, 1), (2, 2) and (3, 1), and Z bits 0 to 3 the Z
 stabilizers at (2, 3), (1, 2), (2, 1) and (1, 0).
 
-The packet length in beats is fixed by the distance and the erasure mode:
+The sections come in the order of the table, so with LEAK on and erasure
+off the data-qubit leakage flags follow the Z stabilizers directly. The
+packet length in beats is fixed by the distance, the erasure mode and the
+LEAK mode:
 
 .. csv-table::
-   :header: Distance, Stabilizer bits per basis, Beats without erasure, Beats with erasure
+   :header: Distance, Stabilizer bits per basis, Neither, Erasure, LEAK, Erasure and LEAK
 
-   3, 4, 2, 3
-   5, 12, 2, 3
-   7, 24, 2, 3
-   9, 40, 2, 4
-   11, 60, 2, 4
-   13, 84, 4, 7
-   15, 112, 4, 8
-   17, 144, 6, 11
+   3, 4, 2, 3, 5, 6
+   5, 12, 2, 3, 5, 6
+   7, 24, 2, 3, 5, 6
+   9, 40, 2, 4, 6, 8
+   11, 60, 2, 4, 6, 8
+   13, 84, 4, 7, 11, 14
+   15, 112, 4, 8, 12, 16
+   17, 144, 6, 11, 17, 22
 
 A packet with any other length, or with a stream that is not below the
 configured stream count, is dropped whole for framing. A round with no free
@@ -176,6 +182,7 @@ strobed bytes replaced.
    0x044, FRAME_SEL, RW, 0, frame read selection (below)
    0x048, FRAME_DATA, RO, 0, 32 bits of the selected frame
    0x04C, WEIGHTS, RW, 0x22222222, "edge weights staged for the next CONFIG write (below)"
+   0x050, LEAK_ROUNDS, RO, 0, "accepted rounds that carry at least one leakage flag"
 
 Counters are 32 bits and wrap. ``ROUND_PERIOD`` 0 behaves as 1.
 
@@ -223,6 +230,7 @@ CONFIG and ACTIVE
    20, CODECAP, 0, "0 phenomenological, 1 code-capacity", next packet
    21, ERASURE, 0, "0 off, 1 erasure flags in every packet", format switch
    22, CORR, 0, "0 off, 1 correlated X/Z decoding (needs BASIS 2)", next packet
+   23, LEAK, 0, "0 off, 1 leakage flags in every packet", format switch
    "25:24", STREAMS, 0, "stream count minus one", format switch
    28, LOGICAL, 0, "0 full-mask records, 1 logical records", next packet
 
@@ -252,6 +260,17 @@ of rounds 36 to 53 without marks, although that window commits round 41.
 The window from round 45 on is the first to take marks. BASIS and CORR share
 byte 2 of the register, so a write that returns to a single basis clears
 CORR in the same word.
+
+LEAK turns on the leakage flags (specification, section "Leakage flags").
+It changes the packet length, so like ERASURE it is a format field and
+switches between runs. ERASURE and LEAK are independent: with both on a
+packet carries the erasure flags and then the leakage flags, and the decoder
+erases an edge when either asks for it. LEAK_ROUNDS counts every accepted
+round with any leakage flag set inside the code, a data-qubit flag or a
+measure-qubit flag, including a measure-qubit flag on a final round that the
+decoder ignores. A round counts once it is written into the buffer, so a
+round dropped for framing or overflow never counts. Bits past the code's
+positions in a section are ignored and never count.
 
 The block can also be built for a smaller largest distance and window (the
 ``MAX_DISTANCE`` and ``MAX_WINDOW`` parameters of ``kuf_top``). Such a build
@@ -342,7 +361,7 @@ weights, becomes the pending set (STATUS.PENDING) and replaces any set that
 was pending before. A valid set equal to the newest epoch cancels the
 pending set and opens nothing.
 
-* A pending set that changes no format field (DIST, ERASURE, STREAMS) opens
+* A pending set that changes no format field (DIST, ERASURE, LEAK, STREAMS) opens
   a new epoch at the next packet whose first beat is accepted, on any stream,
   and that packet is the first round to carry it.
 * A pending set that changes a format field waits whole, its other fields
@@ -461,3 +480,5 @@ Meeting requests
    "format switch while all four epochs are in use", "the switching packet is held (``s_axis_tready`` low) until one is free"
    "output held (``m_axis_tready`` low) while rounds keep arriving", "decoding stops at the commit unit, the buffer fills, and later rounds are dropped for overflow; no record is lost"
    "reset while a packet, record or register access is in flight", "the transfer is abandoned; a new packet must start with its first beat after reset"
+   "round with data-qubit leakage flags and the stream's next packet dropped for framing or overflow", "the flags erase the edges of the next accepted round of the stream; a dropped round neither takes them nor passes its own flags on"
+   "CLR_COUNTERS in the cycle a flagged round is written into the buffer", "LEAK_ROUNDS reads 0 afterwards (the clear wins)"

@@ -127,6 +127,26 @@ alone.
 Events are stored after the XOR with the previous round. Erasure flags are
 stored raw and the loader rotates them for the Z basis.
 
+With LEAK on, the flags in the erasure field (small codes), row 2 and the
+spill field (large codes) are the stored flags of the specification: the
+round's erasure flags, its data-qubit leakage flags and the held flags of the
+stream's previous accepted round, ORed at ingest. Every rule above that
+writes, spills or reads erasure flags applies when erasure or LEAK is on.
+The measure-qubit flags are stored raw at the tile index of their events,
+so they are already in tile order for both bases and the loader never
+rotates them.
+
+.. csv-table::
+   :header: Code, X measure-qubit flags, Z measure-qubit flags
+
+   "small (distance 9 and below)", "bits ``[161 +: 40]`` of the row, index ``4r + m``", "bits ``[201 +: 40]``, index ``4r + m``"
+   "large (distance 11 and above)", "row 3 bits ``[0 +: 144]``, tile ``t``", "tiles 0 to 111 in row 3 bits ``[144 +: 112]``, tiles 112 to 143 in row 1 bits ``[177 +: 32]`` (tile ``t`` at bit ``177 + t - 112``)"
+
+A distance-9 round then fills 241 of its 256 bits. The measure-qubit flags
+are zero with LEAK off. The write-back toggles event bits only, so it
+leaves every flag alone. A large code with LEAK on reads three rows per
+layer (the basis row, row 2 and row 3), and a small code still reads one.
+
 Tile array
 ----------
 
@@ -824,6 +844,41 @@ or after the toggles, and the window manager avoids it by waiting for
 ``wb_done``. ``test-ingest`` keeps the loader reading in every odd cycle,
 with ingest also writing four large rows per round in every free even cycle
 in one scenario, and checks that every write-back completes within 9 cycles.
+
+Leakage flags
+-------------
+
+The leakage flags add the nets below to the ports of the units. Every one is
+wired through ``kuf_top``, and none is tied off in any build.
+
+.. csv-table::
+   :header: Net, From, To, Width, Meaning
+
+   fmt_leak, kuf_csr, kuf_ingest, 1, "LEAK of the newest epoch, beside ``fmt_erasure``"
+   pend_leak, kuf_csr, kuf_ingest, 1, "LEAK of the pending set, beside ``pend_erasure``; a LEAK change makes ``pend_format`` high"
+   epoch_leak, kuf_csr, kuf_window_manager, 1, "LEAK of the epoch table entry ``epoch_sel``, beside ``epoch_erasure``"
+   leak_round, kuf_ingest, kuf_csr, 1, "pulse with ``rnd_valid`` of a round that carries at least one leakage flag inside the code; the register block counts it in LEAK_ROUNDS"
+   "loader_leak, loader_codecap, loader_final", kuf_wm_sequencer, kuf_wm_loader, 1 each, "the window's LEAK, noise model and final bit, sampled with ``loader_start`` like ``loader_erasure``"
+   load_time_erasure, "kuf_wm_loader, kuf_window_manager", kuf_tile_array, TILES, "time-erasure bit of every tile for the beat's layer, beside ``load_defect`` and with the same timing; zero in code-capacity mode, on the newest layer of a final window and with LEAK off"
+   load_time_erasure, kuf_tile_array, kuf_tile, 1, "the tile's own bit, delayed through the array exactly like ``load_defect``"
+
+Ingest keeps one more per-stream register beside the previous-round
+reference: the data-qubit flags of the stream's last accepted round (289 bits
+for stream 0, 81 bits for each of streams 1 to 3). It is written at the
+hand-over to the row writer, with the reference, and reads as zero while the
+reference's valid bit is low, so it follows the reference's rules exactly.
+With LEAK on the packet counter runs to 22 beats, so its beat index is five
+bits wide.
+
+The loader forms ``load_time_erasure`` from the basis's measure-qubit flags
+of the layer's round. For a large code with LEAK on it reads the basis row,
+then row 2, then row 3, and the beat leaves after the last of them. Contact
+beats in PEEL leave ``load_time_erasure`` at the loader's last beat, and the
+tiles ignore it there, as they ignore ``load_erasure``.
+
+At LOAD a tile sets its up full bit from ``load_time_erasure`` and turns busy
+when the bit is set, as it does for an erased spatial port. The bit is
+ignored for a contact job.
 
 Ingest
 ------

@@ -189,11 +189,12 @@ LOAD
 ~~~~
 
 For every vertex, LOAD sets ``root`` to the vertex's own ID, ``g`` to 0,
-``parity`` and ``defect`` to the detection event, and the full bit of every
-erased spatial edge, boundary edges included. An erased neighbour edge is set
-from both ends, so it is full after LOAD whatever its weight. ``busy`` is set
-when any spatial edge of the vertex is erased, and every other bit is
-cleared, the up bit included. The erasure flags of layer ``l``
+``parity`` and ``defect`` to the detection event, the full bit of every
+erased spatial edge, boundary edges included, and the up bit when the up
+edge is erased by a measure-qubit leakage flag (see "Leakage flags"). An
+erased neighbour edge is set from both ends, so it is full after LOAD
+whatever its weight. ``busy`` is set when any edge of the vertex is erased,
+and every other bit is cleared. The erasure flags of layer ``l``
 come from round ``first + l``. In the Z basis they are rotated like the data
 qubits.
 
@@ -537,6 +538,50 @@ the edge of (1, 0) between them fills, and the pair is corrected on (1, 0).
    "mark on (0, 0) only", "(0, 0)", 2, "(0, 0), (2, 1)", yes
    "correlation off", none, 1, "(1, 0)", no
 
+Leakage flags
+-------------
+
+With the LEAK field of the set on, every round carries leakage flags from
+the readout chain, one per data qubit and one per measure qubit (the packet
+layout is in the interface document). A qubit that leaks stops taking part
+in the checks and comes back in a random state, so the errors it causes are
+likely but their place in time is known. The decoder treats each flag as an
+erasure of the edges that the leaked qubit can corrupt.
+
+* A data-qubit flag in round ``r`` erases that qubit's spatial edge in round
+  ``r`` and in the stream's next accepted round, in both bases. The qubit is
+  random while it is leaked and again when it returns after round ``r``.
+* A measure-qubit flag in round ``r`` makes that stabilizer's outcome random.
+  A wrong outcome flips the detection events of rounds ``r`` and ``r + 1``,
+  so the flag erases the time edge between those two layers of its vertex
+  (the up edge of the layer of round ``r``), in the stabilizer's own basis
+  only. On the newest layer of a non-final window that edge is the open time
+  boundary, and the flag erases it like any other edge. The flag has no
+  effect on the newest layer of a final window, which has no up edge, or in
+  code-capacity mode, which has no time edges.
+
+An erased time edge is full at LOAD whatever the time class weight, and the
+vertex below it starts busy, exactly as for an erased spatial edge. Nothing
+else of the decode changes.
+
+The look-ahead of a data-qubit flag is settled when the round is taken in,
+so a window's decode depends only on the packets. Each stream holds the
+data-qubit flags of its last accepted round beside its previous-round
+reference and under the same rules: they read as zero before the first round
+of a run, after a final round, after a dropped packet with the final mark and
+after reset, and a dropped round leaves them unchanged. The erasure flags
+stored for a round are the OR of its erasure flags (with erasure on), its
+data-qubit flags and the held flags of the stream's previous accepted round.
+With LEAK on and erasure off the stored flags hold the leakage terms alone.
+A round dropped for overflow loses its flags together with its events, so
+the next accepted round takes only the flags held from the round before the
+dropped one. The measure-qubit flags apply to their own round only.
+
+The decoder does not infer the effect of a leaked measure qubit on its data
+qubits through its gates. Software that wants those edges erased sets the
+data-qubit flags itself. The last round of a run is taken as a perfect
+measurement, which is why a measure-qubit flag there is ignored.
+
 Windows
 -------
 
@@ -665,7 +710,7 @@ correlation field are not format fields) opens a new epoch at the next packet wh
 stream. A write that takes effect in the cycle that first beat is accepted is
 not seen by that packet and waits for the next one.
 
-A pending set that changes a format field (distance, erasure, streams)
+A pending set that changes a format field (distance, erasure, leakage flags, streams)
 waits whole, including its window size, basis, noise model, output format,
 correlation field and edge weights. It opens a new epoch at ingest at the first packet after every
 stream's last round was final, and that packet is framed with the new
@@ -718,7 +763,7 @@ phase, the stagger values, the sticky flags, the interrupt mask and the valid
 bits of the references, frames and observables, so they read as zero. The
 buffered rounds are forgotten and the window in progress is abandoned. The
 configuration returns to one epoch with distance 17, window 34, basis both,
-phenomenological, erasure off, one stream, full-mask output and every edge
+phenomenological, erasure and leakage flags off, one stream, full-mask output and every edge
 weight 2, with no set pending and ``ROUND_PERIOD`` 575. A reset of one
 cycle is enough, and a longer one has the same effect.
 

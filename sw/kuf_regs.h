@@ -23,6 +23,7 @@
 #define KUF_REG_FRAME_SEL       0x044u
 #define KUF_REG_FRAME_DATA      0x048u
 #define KUF_REG_WEIGHTS         0x04cu
+#define KUF_REG_LEAK_ROUNDS     0x050u
 
 #define KUF_ID_VALUE            0x4b554631u
 #define KUF_VERSION_VALUE       0x00010002u
@@ -49,6 +50,7 @@
 #define KUF_CFG_CODECAP         (1u << 20)
 #define KUF_CFG_ERASURE         (1u << 21)
 #define KUF_CFG_CORR            (1u << 22)
+#define KUF_CFG_LEAK            (1u << 23)
 #define KUF_CFG_STREAMS_SHIFT   24
 #define KUF_CFG_STREAMS_MASK    (0x3u << KUF_CFG_STREAMS_SHIFT)
 #define KUF_CFG_LOGICAL         (1u << 28)

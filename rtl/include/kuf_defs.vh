@@ -119,6 +119,17 @@
 `define KUF_LARGE_ROW_Z     2'd1
 `define KUF_LARGE_ROW_E0    2'd2
 `define KUF_LARGE_ROW_E1    2'd3
+`define KUF_LARGE_ROW_M     2'd3
+
+// Measure-qubit leakage flags in the buffer rows, at the events' tile index.
+// Small codes: both bases in the one row. Large codes: X and the first 112 Z
+// flags in row 3, the last 32 Z flags above the spill field of the Z row.
+`define KUF_SMALL_MX_LSB    161
+`define KUF_SMALL_MZ_LSB    201
+`define KUF_LARGE_MX_LSB    0
+`define KUF_LARGE_MZ_LSB    144
+`define KUF_LARGE_MZ_SPLIT  112
+`define KUF_LARGE_MZ_TAIL_LSB 177
 `define KUF_EPOCHS          4
 `define KUF_EPOCH_W         2
 
@@ -166,6 +177,7 @@
 `define KUF_REG_FRAME_SEL   12'h044
 `define KUF_REG_FRAME_DATA  12'h048
 `define KUF_REG_WEIGHTS     12'h04c
+`define KUF_REG_LEAK_ROUNDS 12'h050
 
 `define KUF_ID_VALUE        32'h4b554631
 `define KUF_VERSION_VALUE   32'h00010002
@@ -193,6 +205,7 @@
 `define KUF_CFG_CODECAP     20
 `define KUF_CFG_ERASURE     21
 `define KUF_CFG_CORR        22
+`define KUF_CFG_LEAK        23
 `define KUF_CFG_STREAMS_LSB 24
 `define KUF_CFG_STREAMS_MSB 25
 `define KUF_CFG_LOGICAL     28
