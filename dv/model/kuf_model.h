@@ -132,6 +132,7 @@ struct Config {
   bool code_capacity = false;
   bool erasure = false;
   bool correlation = false;
+  bool leak = false;
   int streams = 1;
   bool logical_output = false;
   WeightTable weights = {kUnitWeights, kUnitWeights};  // [basis][class]
@@ -225,6 +226,7 @@ struct WindowSpec {
   bool code_capacity = false;
   std::vector<TileBits> defects;   // per layer, tile order
   std::vector<DataBits> erasures;  // per layer, array data positions (a * data_cols + b); may be empty
+  std::vector<TileBits> time_erasures;  // per layer, tile order, up edge erased by a leakage flag; may be empty
   BuildSize build;
   // Weights of the window's basis in physical class order. The basis only
   // places the classes on the array; defects and erasures are array images.
@@ -352,6 +354,9 @@ struct RoundInput {
   std::vector<uint8_t> x;        // raw X stabilizers, packet order, (d*d-1)/2
   std::vector<uint8_t> z;        // raw Z stabilizers, packet order, (d*d-1)/2
   std::vector<uint8_t> erasure;  // d*d flags, physical order r*d + c; empty when off
+  std::vector<uint8_t> leak_data;    // d*d data-qubit leakage flags, physical order; empty when LEAK off
+  std::vector<uint8_t> leak_meas_x;  // X measure-qubit flags, packet order of x; empty when LEAK off
+  std::vector<uint8_t> leak_meas_z;  // Z measure-qubit flags, packet order of z; empty when LEAK off
   bool final = false;
   uint64_t cycle = 0;  // cycle the round is written to the buffer, from the end of reset
 };
