@@ -430,11 +430,12 @@ define accuracy_d5_shots
 	  echo "FAIL $@: $$2 residual checks and $$3 skipped, expected $$(( 4 * shots )) and 0"; exit 1; fi
 endef
 
-# The distance-5 half of target-accuracy-rtl, on the distance-5 build, whose
-# records are those of the full-size block at distance 5
+# The distance-5 half of target-accuracy-rtl. Its shots follow each other
+# without spacing, more rounds than the distance-5 build holds, so it runs on
+# the full-size build like the whole target.
 .PHONY: target-accuracy-rtl-d5
-target-accuracy-rtl-d5: $(HARNESS_D5_BIN)
-	$(call accuracy_d5_run,$(HARNESS_CASES)/accuracy_rtl_d5.txt)
+target-accuracy-rtl-d5: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/accuracy_rtl_d5.txt +minutes=$(ACCURACY_MINUTES)
 
 .PHONY: target-accuracy-weights-rtl-d5
 target-accuracy-weights-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
