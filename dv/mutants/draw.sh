@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Draw the lines of the deliberate test bugs once, half control and half datapath:
-# draw.sh [--append] [--files FILE[,FILE...] | --changed COMMIT FILE[,FILE...]] [COUNT [SEED]]
+# draw.sh [--append] [--files FILE[,FILE...] | --changed COMMIT FILE[,FILE...] | --lines FILE:LINE[,FILE:LINE...]] [COUNT [SEED]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
 append=0
 since=
 files=
-while [ "${1:-}" = --append ] || [ "${1:-}" = --files ] || [ "${1:-}" = --changed ]; do
+lines=
+while [ "${1:-}" = --append ] || [ "${1:-}" = --files ] || [ "${1:-}" = --changed ] || [ "${1:-}" = --lines ]; do
   case $1 in
     --append) append=1; shift ;;
     --files)
@@ -18,8 +19,13 @@ while [ "${1:-}" = --append ] || [ "${1:-}" = --files ] || [ "${1:-}" = --change
       [ $# -ge 3 ] || { echo "draw: --changed needs a commit and a list of files" >&2; exit 1; }
       since=$2 files=$3
       shift 3 ;;
+    --lines)
+      [ $# -ge 2 ] || { echo "draw: --lines needs a list of FILE:LINE" >&2; exit 1; }
+      lines=$2
+      shift 2 ;;
   esac
 done
+[ -z "$lines" ] || [ -z "$files" ] || { echo "draw: --lines takes no --files or --changed" >&2; exit 1; }
 count=${1:-30}
 seed=${2:-keelung}
 
@@ -33,15 +39,20 @@ units="rtl/array/kuf_tile.v:test-tile rtl/array/kuf_tile_select.v:test-tile rtl/
 
 # With --files, only the listed unit sources are candidates. With --changed,
 # only their working-tree lines that differ from COMMIT are (the new side of
-# every hunk of git diff -U0).
+# every hunk of git diff -U0), and with --lines only the lines listed.
+keep=
+if [ -n "$lines" ]; then
+  keep=$(tr ',' '\n' <<< "$lines" | awk -F: '$2 !~ /^[0-9]+$/ { exit 1 } { printf "%s\t%d\n", $1, $2 }') ||
+    { echo "draw: --lines takes FILE:LINE pairs" >&2; exit 1; }
+  files=$(cut -f1 <<< "$keep" | sort -u | paste -sd,)
+fi
 for file in ${files//,/ }; do
   [ -f "$file" ] || { echo "draw: no file $file" >&2; exit 1; }
   [[ " ${units//$'\n'/ } " == *" $file:"* ]] || { echo "draw: $file is not a unit source" >&2; exit 1; }
 done
-changed=
 if [ -n "$since" ]; then
   git rev-parse -q --verify "$since^{commit}" > /dev/null || { echo "draw: no commit $since" >&2; exit 1; }
-  changed=$(for file in ${files//,/ }; do
+  keep=$(for file in ${files//,/ }; do
     git diff -U0 "$since" -- "$file" | awk -v file="$file" '
       /^@@ / {
         split($3, range, ",")
@@ -64,8 +75,8 @@ candidates() {
         kind = /(valid|ready|state|busy|done|start|_en|req|ack|phase|count|pending|full|empty|turn|take|issue|last)/ ? "control" : "data"
         printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, test, kind
       }' "${unit%:*}"
-  done | if [ -n "$since" ]; then
-    awk -F'\t' 'NR == FNR { keep[$1 "\t" $2]; next } ($1 "\t" $2) in keep' <(printf "%s\n" "$changed") -
+  done | if [ -n "$since$lines" ]; then
+    awk -F'\t' 'NR == FNR { keep[$1 "\t" $2]; next } ($1 "\t" $2) in keep' <(printf "%s\n" "$keep") -
   else
     cat
   fi
