@@ -39,12 +39,14 @@ module kuf_csr #(
     // Format at ingest
     output wire [  `KUF_DIST_W-1:0] fmt_distance,
     output wire                     fmt_erasure,
+    output wire                     fmt_leak,
     output wire [`KUF_STREAM_W-1:0] fmt_streams,
     output wire [ `KUF_EPOCH_W-1:0] fmt_epoch,
     output wire                     pend_valid,
     output wire                     pend_format,
     output wire [  `KUF_DIST_W-1:0] pend_distance,
     output wire                     pend_erasure,
+    output wire                     pend_leak,
     output wire [`KUF_STREAM_W-1:0] pend_streams,
     output wire                     epoch_free,
     output wire [ `KUF_EPOCH_W-1:0] epoch_next,
@@ -58,6 +60,7 @@ module kuf_csr #(
     output wire [      `KUF_BASIS_W-1:0] epoch_basis,
     output wire                          epoch_codecap,
     output wire                          epoch_erasure,
+    output wire                          epoch_leak,
     output wire                          epoch_logical,
     output wire                          epoch_corr,
     output wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
@@ -76,6 +79,7 @@ module kuf_csr #(
     input wire [`KUF_AXIL_DATA_W-1:0] stat_decode_cycles,
     input wire                        stat_grow_step,
     input wire                        stat_cluster,
+    input wire                        leak_round,
 
     // Frames and observables
     input  wire [                     2*`KUF_STREAMS-1:0] observables,
@@ -106,6 +110,7 @@ module kuf_csr #(
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_CODECAP) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_CORR) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LEAK) |
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LOGICAL);
   localparam [DATA_W-1:0] CFG_RESET =
@@ -320,10 +325,12 @@ module kuf_csr #(
   assign format_vs_active =
       (written_distance != active_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB]) ||
       (written_set[`KUF_CFG_ERASURE] != active_reg[`KUF_CFG_ERASURE]) ||
+      (written_set[`KUF_CFG_LEAK] != active_reg[`KUF_CFG_LEAK]) ||
       (written_streams != active_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB]);
   assign format_vs_pending =
       (written_distance != pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB]) ||
       (written_set[`KUF_CFG_ERASURE] != pending_reg[`KUF_CFG_ERASURE]) ||
+      (written_set[`KUF_CFG_LEAK] != pending_reg[`KUF_CFG_LEAK]) ||
       (written_streams != pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB]);
   assign written_same = epoch_open ? same_as_pending : same_as_active;
   assign written_format = epoch_open ? format_vs_pending : format_vs_active;
@@ -395,6 +402,7 @@ module kuf_csr #(
 
   assign fmt_distance = active_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign fmt_erasure = active_reg[`KUF_CFG_ERASURE];
+  assign fmt_leak = active_reg[`KUF_CFG_LEAK];
   assign fmt_streams = active_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
   assign fmt_epoch = epoch_reg;
   assign newest_window = active_reg[`KUF_CFG_WIN_MSB:`KUF_CFG_WIN_LSB];
@@ -402,6 +410,7 @@ module kuf_csr #(
   assign pend_format = pend_format_reg;
   assign pend_distance = pending_reg[`KUF_CFG_DIST_MSB:`KUF_CFG_DIST_LSB];
   assign pend_erasure = pending_reg[`KUF_CFG_ERASURE];
+  assign pend_leak = pending_reg[`KUF_CFG_LEAK];
   assign pend_streams = pending_reg[`KUF_CFG_STREAMS_MSB:`KUF_CFG_STREAMS_LSB];
   assign epoch_free = !(&epoch_in_use);
 
@@ -410,6 +419,7 @@ module kuf_csr #(
   assign epoch_basis = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_BASIS_LSB+:`KUF_BASIS_W];
   assign epoch_codecap = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CODECAP];
   assign epoch_erasure = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_ERASURE];
+  assign epoch_leak = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LEAK];
   assign epoch_logical = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LOGICAL];
   assign epoch_corr = epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_CORR];
   assign epoch_weights = weight_table_reg[epoch_sel*SET_WEIGHTS_W+:SET_WEIGHTS_W];
@@ -491,6 +501,7 @@ module kuf_csr #(
   reg  [DATA_W-1:0] drop_frame_reg;
   reg  [DATA_W-1:0] worst_cycles_reg;
   reg  [DATA_W-1:0] worst_window_reg;
+  reg  [DATA_W-1:0] leak_rounds_reg;
   wire [DATA_W-1:0] windows_next;
 
   assign windows_next = windows_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
@@ -504,6 +515,7 @@ module kuf_csr #(
       drop_frame_reg <= {DATA_W{1'b0}};
       worst_cycles_reg <= {DATA_W{1'b0}};
       worst_window_reg <= {DATA_W{1'b0}};
+      leak_rounds_reg <= {DATA_W{1'b0}};
     end else begin
       if (stat_window) begin
         windows_reg <= windows_next;
@@ -523,6 +535,9 @@ module kuf_csr #(
       end
       if (drop_framing) begin
         drop_frame_reg <= drop_frame_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end
+      if (leak_round) begin
+        leak_rounds_reg <= leak_rounds_reg + {{(DATA_W - 1) {1'b0}}, 1'b1};
       end
     end
   end
@@ -569,6 +584,7 @@ module kuf_csr #(
       end
       `KUF_REG_FRAME_DATA: read_value = frame_rd_data;
       `KUF_REG_WEIGHTS: read_value = weights_reg;
+      `KUF_REG_LEAK_ROUNDS: read_value = leak_rounds_reg;
       default: read_value = {DATA_W{1'b0}};
     endcase
   end
