@@ -30,6 +30,11 @@ module kuf_csr_checker (
     input logic                          packet_start,
     input logic [       `KUF_EPOCHS-1:0] epoch_in_use,
     input logic [      `KUF_EPOCH_W-1:0] fmt_epoch,
+    input logic                          fmt_leak,
+    input logic                          pend_leak,
+    input logic                          pend_erasure,
+    input logic [      `KUF_EPOCH_W-1:0] epoch_sel,
+    input logic                          epoch_leak,
 
     input logic                          write_now,
     input logic                          bvalid_reg,
@@ -56,13 +61,18 @@ module kuf_csr_checker (
     input logic [            `KUF_ALL_WEIGHTS_W-1:0] staged_weights,
     input logic [            `KUF_ALL_WEIGHTS_W-1:0] active_weights_reg,
     input logic [            `KUF_ALL_WEIGHTS_W-1:0] pending_weights_reg,
-    input logic [`KUF_EPOCHS*`KUF_ALL_WEIGHTS_W-1:0] weight_table_reg
+    input logic [`KUF_EPOCHS*`KUF_ALL_WEIGHTS_W-1:0] weight_table_reg,
+
+    input logic                        leak_round,
+    input logic                        clear_counters,
+    input logic [`KUF_AXIL_DATA_W-1:0] leak_rounds_reg
 );
 
   localparam DATA_W = `KUF_AXIL_DATA_W;
   localparam [DATA_W-1:0] FORMAT_FIELDS =
       ({{(DATA_W - 5) {1'b0}}, 5'h1f} << `KUF_CFG_DIST_LSB) |
       ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_ERASURE) |
+      ({{(DATA_W - 1) {1'b0}}, 1'b1} << `KUF_CFG_LEAK) |
       ({{(DATA_W - 2) {1'b0}}, 2'h3} << `KUF_CFG_STREAMS_LSB);
   localparam WEIGHTS_W = `KUF_ALL_WEIGHTS_W;
   localparam FIELDS = 2 * `KUF_CLASSES;
@@ -328,6 +338,57 @@ module kuf_csr_checker (
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(sticky_reg & irq_mask_reg));
 
+  // LEAK outputs read the newest epoch, the pending set and the selected entry
+  a_leak_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_leak == active_reg[`KUF_CFG_LEAK] && pend_leak == pending_reg[`KUF_CFG_LEAK] &&
+      epoch_leak == epoch_table_reg[epoch_sel*DATA_W+`KUF_CFG_LEAK]);
+
+  // LEAK changes at ingest only with a format switch
+  a_leak_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(epoch_open && pend_format) |=> $stable(fmt_leak));
+
+  a_leak_pends_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid && pend_leak != fmt_leak |-> pend_format);
+
+  // LEAK_ROUNDS steps by the pulse, and a clear of the same cycle wins
+  a_leak_rounds_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_counters |=> leak_rounds_reg == $past(leak_rounds_reg) + DATA_W'($past(leak_round)));
+
+  a_leak_rounds_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_counters |=> leak_rounds_reg == '0);
+
+  a_leak_rounds_reset :
+  assert property (@(posedge clk) !rst_n |=> leak_rounds_reg == '0);
+
+  a_leak_rounds_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && s_axil_arready && s_axil_araddr == `KUF_REG_LEAK_ROUNDS |=>
+      s_axil_rdata == $past(leak_rounds_reg));
+
+  c_leak_on :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_open && pend_leak && !fmt_leak);
+
+  c_leak_off :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_open && !pend_leak && fmt_leak);
+
+  c_leak_erasure :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_open && pend_leak && pend_erasure);
+
+  c_leak_held_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pend_valid && pend_leak != fmt_leak && epoch_in_use == '1);
+
+  c_leak_clear_pulse :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_counters && leak_round);
+
+  c_leak_rounds_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      leak_round && !clear_counters && leak_rounds_reg == '1);
+
   // Nothing ready, valid or raised in reset
   always_comb begin
     if (!rst_n) begin
@@ -366,6 +427,11 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .packet_start       (packet_start),
     .epoch_in_use       (epoch_in_use),
     .fmt_epoch          (fmt_epoch),
+    .fmt_leak           (fmt_leak),
+    .pend_leak          (pend_leak),
+    .pend_erasure       (pend_erasure),
+    .epoch_sel          (epoch_sel),
+    .epoch_leak         (epoch_leak),
     .write_now          (write_now),
     .bvalid_reg         (bvalid_reg),
     .w_strb_reg         (w_strb_reg),
@@ -389,5 +455,8 @@ bind kuf_csr kuf_csr_checker u_csr_checker (
     .staged_weights     (staged_weights),
     .active_weights_reg (active_weights_reg),
     .pending_weights_reg(pending_weights_reg),
-    .weight_table_reg   (weight_table_reg)
+    .weight_table_reg   (weight_table_reg),
+    .leak_round         (leak_round),
+    .clear_counters     (clear_counters),
+    .leak_rounds_reg    (leak_rounds_reg)
 );
