@@ -1,5 +1,6 @@
 // Register block testbench with its own model of the register map
 #include "Vkuf_csr.h"
+#include "Vkuf_csr___024root.h"
 #include "verilated.h"
 #include "kuf_check.h"
 
@@ -21,12 +22,14 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kCtrl = 0x008, kStatus = 0x00c
                    kWindows = 0x020, kClusters = 0x024, kGrowSteps = 0x028, kDropOvf = 0x02c,
                    kDropFrame = 0x030, kWorstCyc = 0x034, kWorstWin = 0x038,
                    kObservables = 0x03c, kStagger = 0x040, kFrameSel = 0x044, kFrameData = 0x048,
-                   kWeights = 0x04c;
+                   kWeights = 0x04c, kLeakRounds = 0x050;
 constexpr uint32_t kConfigReset = 0x00022211;
 constexpr uint32_t kWeightsReset = 0x22222222;
 constexpr uint32_t kCorr = 1u << 22;
+constexpr uint32_t kLeak = 1u << 23;
 constexpr uint32_t kConfigFields = 0x1f | (0x3f << 8) | (3 << 16) | (1 << 20) | (1 << 21) |
-                                   kCorr | (3 << 24) | (1 << 28);
+                                   kCorr | kLeak | (3 << 24) | (1 << 28);
+constexpr uint32_t kFormatFields = 0x1f | (1u << 21) | kLeak | (3u << 24);
 constexpr int kWatchdog = 100000;
 
 uint64_t cycle = 0;
@@ -39,10 +42,8 @@ int basis_of(uint32_t set) { return field(set, 16, 2); }
 int streams_of(uint32_t set) { return field(set, 24, 2); }
 bool erasure_of(uint32_t set) { return (set >> 21) & 1; }
 bool corr_of(uint32_t set) { return (set & kCorr) != 0; }
-bool format_differs(uint32_t a, uint32_t b) {
-  return distance_of(a) != distance_of(b) || erasure_of(a) != erasure_of(b) ||
-         streams_of(a) != streams_of(b);
-}
+bool leak_of(uint32_t set) { return (set & kLeak) != 0; }
+bool format_differs(uint32_t a, uint32_t b) { return (a & kFormatFields) != (b & kFormatFields); }
 
 // WEIGHTS holds a 4-bit field per basis and class, and a set keeps the low
 // three bits of each (weight of field f at bits 3f + 2 : 3f)
@@ -103,10 +104,12 @@ struct Model {
   uint32_t sticky = 0, mask = 0, period = 575;
   int sel_word = 0, sel_pauli = 0, sel_stream = 0;
   uint32_t windows = 0, clusters = 0, grow = 0, ovf = 0, frame = 0, worst_cyc = 0, worst_win = 0;
+  uint32_t leak_rounds = 0;
 };
 
 struct Events {
   bool overflow = false, framing = false, window = false, grow = false, cluster = false;
+  bool leak = false;
   uint32_t cycles = 0;
   bool epoch_open = false;
   bool packet_start = false;  // a first beat taken, with or without an opening
@@ -142,6 +145,7 @@ class Bench {
   int weights_refused_ = 0, weights_opens_ = 0, weights_cancels_ = 0;
   int full_ = 0, cancels_ = 0, opens_with_write_ = 0, format_opens_ = 0;
   int corr_refused_ = 0, corr_opens_ = 0;
+  int leak_opens_ = 0, leak_clears_ = 0;
   int pair_wait_ = 0;
   bool first_after_reset_ = false;
 
@@ -166,6 +170,8 @@ class Bench {
   int carried_ = -1;               // entry taken by the first beat of the last cycle
   int opens_skipping_ = 0;         // openings past a used entry after the newest
   int epoch_sel_ = -1;             // table entry read each cycle, random when negative
+  bool leak_at_write_ = false;     // a flagged round in the cycle a write takes effect
+  double p_leak_ = -1.0;           // flagged rounds, at p_event_ when negative
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
@@ -184,6 +190,7 @@ class Bench {
   uint32_t random_weights();
   void packets(int cycles);
   void check_outputs();
+  void leak_tests(const uint32_t* all_registers, int count);
 };
 
 uint32_t Bench::expected_read(uint32_t addr) const {
@@ -210,6 +217,7 @@ uint32_t Bench::expected_read(uint32_t addr) const {
       // The frame port answers one cycle after the selection it was given.
       return frame_word(model_prev_stream_, model_prev_pauli_, model_prev_word_);
     case kWeights: return m_.staged;
+    case kLeakRounds: return m_.leak_rounds;
     default: return 0;
   }
 }
@@ -237,6 +245,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
     if (entry != (m_.epoch + 1) % 4) opens_skipping_++;
     if (m_.pending == m_.table[m_.epoch]) weights_opens_++;
     if (corr_of(m_.pending) != corr_of(m_.table[m_.epoch])) corr_opens_++;
+    if (leak_of(m_.pending) != leak_of(m_.table[m_.epoch])) leak_opens_++;
     m_.epoch = entry;
     m_.table[m_.epoch] = m_.pending;
     m_.weights[m_.epoch] = m_.pending_weights;
@@ -298,6 +307,8 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
               (full ? 8 : 0);
   if (clear_counters) {
     m_.windows = m_.clusters = m_.grow = m_.ovf = m_.frame = m_.worst_cyc = m_.worst_win = 0;
+    m_.leak_rounds = 0;
+    if (ev_.leak) leak_clears_++;
   } else {
     if (ev_.window) {
       m_.windows++;
@@ -310,6 +321,7 @@ void Bench::apply(bool write, uint32_t addr, uint32_t data, uint32_t strobes) {
     m_.grow += ev_.grow;
     m_.ovf += ev_.overflow;
     m_.frame += ev_.framing;
+    m_.leak_rounds += ev_.leak;
   }
 }
 
@@ -321,13 +333,11 @@ uint32_t Bench::random_config() {
   uint32_t streams = d > 9 ? 0 : pick(4);
   uint32_t corr = basis == 2 ? pick(2) : 0;
   uint32_t set = d | (w << 8) | (basis << 16) | (pick(2) << 20) | (pick(2) << 21) |
-                 (corr << 22) | (streams << 24) | (pick(2) << 28);
+                 (corr << 22) | (pick(2) << 23) | (streams << 24) | (pick(2) << 28);
   // Sometimes keep the active format so that the set needs an entry at once,
   // and sometimes repeat the newest or the pending set exactly.
   uint32_t active = m_.table[m_.epoch];
-  if (uniform() < 0.4) {
-    set = (set & ~(0x1fu | (1u << 21) | (3u << 24))) | (active & (0x1fu | (1u << 21) | (3u << 24)));
-  }
+  if (uniform() < 0.4) set = (set & ~kFormatFields) | (active & kFormatFields);
   double repeat = uniform();
   if (repeat < 0.1) set = active;
   else if (repeat < 0.15) set = m_.pending;
@@ -453,6 +463,7 @@ void Bench::drive() {
   if (uniform() < 0.1) observables_ = rng_() & 0xff;
   if (uniform() < 0.1) stagger_ = rng_() & 0xffffff;
   if (uniform() < 0.1) busy_ = !busy_;
+  ev_.leak = leak_at_write_ ? write_due : uniform() < (p_leak_ < 0 ? p_event_ : p_leak_);
 
   top_->drop_overflow = ev_.overflow;
   top_->drop_framing = ev_.framing;
@@ -460,6 +471,7 @@ void Bench::drive() {
   top_->stat_decode_cycles = ev_.cycles;
   top_->stat_grow_step = ev_.grow;
   top_->stat_cluster = ev_.cluster;
+  top_->leak_round = ev_.leak;
   top_->epoch_open = ev_.epoch_open;
   top_->packet_start = ev_.packet_start;
   top_->epoch_in_use = in_use_;
@@ -473,7 +485,7 @@ void Bench::drive() {
 void Bench::check_outputs() {
   uint32_t active = m_.table[m_.epoch];
   CHECK(top_->fmt_distance == (uint32_t)distance_of(active) &&
-            top_->fmt_erasure == erasure_of(active) &&
+            top_->fmt_erasure == erasure_of(active) && top_->fmt_leak == leak_of(active) &&
             top_->fmt_streams == (uint32_t)streams_of(active) && top_->fmt_epoch == (uint32_t)m_.epoch,
         "format outputs %d %d %d epoch %d, expected %d %d %d epoch %d", top_->fmt_distance,
         top_->fmt_erasure, top_->fmt_streams, top_->fmt_epoch, distance_of(active),
@@ -487,6 +499,7 @@ void Bench::check_outputs() {
           m_.pend_format);
     CHECK(top_->pend_distance == (uint32_t)distance_of(m_.pending) &&
               top_->pend_erasure == erasure_of(m_.pending) &&
+              top_->pend_leak == leak_of(m_.pending) &&
               top_->pend_streams == (uint32_t)streams_of(m_.pending),
           "pending set outputs");
   }
@@ -502,7 +515,8 @@ void Bench::check_outputs() {
             top_->epoch_window == (uint32_t)window_of(sel) &&
             top_->epoch_basis == (uint32_t)basis_of(sel) &&
             top_->epoch_codecap == ((sel >> 20) & 1) && top_->epoch_erasure == erasure_of(sel) &&
-            top_->epoch_logical == ((sel >> 28) & 1) && top_->epoch_corr == corr_of(sel),
+            top_->epoch_logical == ((sel >> 28) & 1) && top_->epoch_corr == corr_of(sel) &&
+            top_->epoch_leak == leak_of(sel),
         "epoch %d table entry", top_->epoch_sel);
   CHECK(top_->epoch_weights == m_.weights[top_->epoch_sel],
         "epoch %d weights 0x%06x, expected 0x%06x", top_->epoch_sel, top_->epoch_weights,
@@ -637,13 +651,215 @@ void Bench::idle_until_quiet() {
   }
 }
 
+void Bench::leak_tests(const uint32_t* all_registers, int count) {
+  reset(3, true);
+  p_event_ = 0.0;
+  p_switch_ = 0.0;
+  p_in_use_change_ = 0.0;
+  p_start_ = 0.0;
+  p_leak_ = 0.0;
+  open_when_pending_ = false;
+  open_at_write_ = false;
+  start_at_write_ = false;
+  carry_use_ = false;
+  in_use_ = 0;
+
+  // LEAK alone is a format change: CONFIG shows it at once, ACTIVE and
+  // fmt_leak only from the format switch, and first beats that do not
+  // switch leave the whole set pending
+  const uint32_t leak_reset = kConfigReset | kLeak;
+  write(kConfig, leak_reset);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pend_format && m_.pending == leak_reset && m_.config == leak_reset &&
+            m_.epoch == 0,
+        "LEAK alone not a pending format switch");
+  p_start_ = 1.0;
+  for (int i = 0; i < 20; ++i) step();
+  p_start_ = 0.0;
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.epoch == 0 && !top_->fmt_leak && top_->pend_leak,
+        "LEAK set left its pending state without a format switch");
+
+  // LEAK with window, CORR and LOGICAL replaces it and switches as one set
+  const uint32_t leak_mixed = 0x10021411 | kLeak | kCorr;
+  write(kConfig, leak_mixed);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && m_.pend_format && m_.pending == leak_mixed && m_.epoch == 0,
+        "LEAK with other fields not pending whole");
+  packets(1);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  CHECK(m_.epoch == 1 && m_.table[1] == leak_mixed && !m_.pend_valid && top_->fmt_leak,
+        "LEAK set not opened at the format switch");
+
+  // With LEAK on, a window change keeps LEAK and opens in place
+  const uint32_t leak_window22 = (leak_mixed & ~(0x3fu << 8)) | (22u << 8);
+  write(kConfig, leak_window22);
+  read(kStatus);
+  idle_until_quiet();
+  CHECK(m_.pend_valid && !m_.pend_format, "window change under LEAK taken as a format change");
+  packets(1);
+  CHECK(m_.epoch == 2 && m_.table[2] == leak_window22 && top_->fmt_leak,
+        "window change under LEAK not opened in place");
+
+  // LEAK off beside erasure and distance 9, then LEAK and erasure together
+  // with four streams
+  const uint32_t erasure9 = 0x00221209, leak_erasure9 = 0x03221209 | kLeak;
+  for (uint32_t set : {erasure9, leak_erasure9}) {
+    write(kConfig, set);
+    for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+    idle_until_quiet();
+    CHECK(m_.pend_valid && m_.pend_format && m_.pending == set, "set 0x%08x not a pending switch",
+          set);
+    packets(1);
+  }
+  read(kActive);
+  idle_until_quiet();
+  CHECK(m_.epoch == 0 && m_.table[3] == erasure9 && m_.table[0] == leak_erasure9,
+        "LEAK and erasure switches not opened in entries 3 and 0");
+  for (int entry = 0; entry < 4; ++entry) {
+    epoch_sel_ = entry;
+    step();
+    CHECK(top_->epoch_leak == (entry != 3), "epoch_leak %d for entry %d", top_->epoch_leak, entry);
+  }
+  epoch_sel_ = -1;
+
+  // A LEAK change is never refused for a full table: it waits while every
+  // entry is in use and opens once one is free
+  int full = full_;
+  in_use_ = 0xf;
+  write(kIrqMask, 8);
+  write(kConfig, leak_erasure9 & ~kLeak);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  packets(6);
+  CHECK(full_ == full && !(m_.sticky & 8) && m_.pend_valid && m_.pend_format && m_.epoch == 0,
+        "LEAK change with every entry in use: %d refused, pending %d", full_ - full,
+        m_.pend_valid);
+  in_use_ = 0x1;
+  packets(1);
+  CHECK(m_.epoch == 1 && m_.table[1] == (leak_erasure9 & ~kLeak) && !top_->fmt_leak,
+        "LEAK change not opened once an entry was free");
+  in_use_ = 0;
+
+  // LEAK adds no refusal: every combination the rules allow is taken with
+  // LEAK on, and each refused set stays refused with it
+  int refused = refused_, combinations = 0;
+  for (uint32_t d = 3; d <= 17; d += 2) {
+    for (uint32_t w : {2u, 18u, 34u}) {
+      for (uint32_t basis_corr = 0; basis_corr < 4; ++basis_corr) {
+        for (uint32_t flags = 0; flags < 8; ++flags) {
+          for (uint32_t streams = 0; streams < (d > 9 ? 1u : 4u); ++streams) {
+            uint32_t set = d | (w << 8) | ((basis_corr == 3 ? 2 : basis_corr) << 16) |
+                           ((flags & 1) << 20) | ((flags >> 1 & 1) << 21) |
+                           (basis_corr == 3 ? kCorr : 0) | kLeak | (streams << 24) |
+                           ((flags >> 2 & 1) << 28);
+            write(kConfig, set);
+            read(kConfig);
+            if (++combinations % 8 == 0) {
+              idle_until_quiet();
+              CHECK(m_.config == set, "set 0x%08x with LEAK not taken", set);
+              packets(1);
+            }
+          }
+        }
+      }
+    }
+  }
+  idle_until_quiet();
+  CHECK(combinations == 1920 && refused_ == refused, "%d of %d sets with LEAK refused",
+        refused_ - refused, combinations);
+  write(kIrqMask, 4);
+  for (uint32_t set : {0x00022210u, 0x00032211u, 0x00402211u, 0x00432211u, 0x0302120bu}) {
+    write(kConfig, set | kLeak);
+    for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+    write(kStatus, 4);
+  }
+  idle_until_quiet();
+  CHECK(refused_ == refused + 5, "%d of 5 invalid sets with LEAK refused", refused_ - refused);
+
+  // LEAK_ROUNDS counts every pulse
+  reset(3, true);
+  for (int i = 0; i < count; ++i) read(all_registers[i]);
+  idle_until_quiet();
+  p_leak_ = 1.0;
+  for (int i = 0; i < 37; ++i) step();
+  p_leak_ = 0.0;
+  read(kLeakRounds);
+  idle_until_quiet();
+  CHECK(m_.leak_rounds == 37, "model LEAK_ROUNDS %u after 37 pulses", m_.leak_rounds);
+  p_leak_ = 0.3;
+  for (int i = 0; i < 40; ++i) read(kLeakRounds);
+  idle_until_quiet();
+  p_leak_ = 0.0;
+
+  // A clear in the cycle of a pulse wins, a CTRL write without byte 0 or a
+  // write to LEAK_ROUNDS clears nothing
+  int clears = leak_clears_;
+  leak_at_write_ = true;
+  write(kCtrl, 1);
+  read(kLeakRounds);
+  idle_until_quiet();
+  CHECK(leak_clears_ == clears + 1 && m_.leak_rounds == 0, "pulse counted beside a clear");
+  write(kCtrl, 0xffffffff, 0xe);
+  write(kLeakRounds, 0);
+  read(kLeakRounds);
+  idle_until_quiet();
+  leak_at_write_ = false;
+  CHECK(m_.leak_rounds == 2, "model LEAK_ROUNDS %u after two writes that clear nothing",
+        m_.leak_rounds);
+  step();
+  leak_at_write_ = true;
+  write(kCtrl, 1);
+  idle_until_quiet();
+  leak_at_write_ = false;
+  p_leak_ = 1.0;
+  step();
+  p_leak_ = 0.0;
+  read(kLeakRounds);
+  idle_until_quiet();
+  CHECK(m_.leak_rounds == 1, "pulse after a clear not counted");
+
+  // Reset clears it
+  p_leak_ = 1.0;
+  for (int i = 0; i < 5; ++i) step();
+  reset(2, true);
+  p_leak_ = 0.0;
+  read(kLeakRounds);
+  idle_until_quiet();
+
+  // Wrap: the count is deposited three below 2^32, which no pulse could reach
+  // in test time. The checker's step rule is off for the one edge the deposit
+  // jumps over and on again for the pulses that wrap it.
+  top_->rootp->kuf_csr__DOT__leak_rounds_reg = 0xfffffffdu;
+  m_.leak_rounds = 0xfffffffdu;
+  top_->contextp()->assertOn(false);
+  step();
+  top_->contextp()->assertOn(true);
+  read(kLeakRounds);
+  idle_until_quiet();
+  p_leak_ = 1.0;
+  for (int i = 0; i < 6; ++i) {
+    read(kLeakRounds);
+    idle_until_quiet();
+  }
+  p_leak_ = 0.0;
+  read(kLeakRounds);
+  idle_until_quiet();
+  CHECK(m_.leak_rounds < 0x100, "model LEAK_ROUNDS 0x%08x did not wrap", m_.leak_rounds);
+  p_leak_ = -1.0;
+}
+
 int Bench::run() {
   static const uint32_t all_registers[] = {kId,       kVersion,   kCtrl,      kStatus,
                                            kIrqMask,  kConfig,    kActive,    kRoundPeriod,
                                            kWindows,  kClusters,  kGrowSteps, kDropOvf,
                                            kDropFrame, kWorstCyc, kWorstWin,  kObservables,
                                            kStagger,  kFrameSel,  kFrameData, 0x04c,
-                                           0x050,     0xffc,      0x001,      0x016};
+                                           kLeakRounds, 0xffc,    0x001,      0x016};
   reset(4, true);
 
   // Reset values, with no events and no epoch in use
@@ -1134,6 +1350,8 @@ int Bench::run() {
   CHECK(!m_.pend_valid && m_.epoch == 0 && m_.weights[0] == set_weights(0x11111111),
         "the newest weights restaged did not cancel the pending set");
 
+  leak_tests(all_registers, 24);
+
   // Random traffic with events, first beats and epoch openings
   p_event_ = 0.1;
   p_switch_ = 0.05;
@@ -1142,7 +1360,7 @@ int Bench::run() {
   carry_use_ = true;
   static const uint32_t writable[] = {kCtrl,     kStatus, kIrqMask, kConfig, kRoundPeriod,
                                       kFrameSel, kId,     kWindows, kWeights, kWeights,
-                                      0x050,     0x002};
+                                      kLeakRounds, 0x002};
   for (int phase = 0; phase < 3; ++phase) {
     for (int i = 0; i < 1500; ++i) {
       if (uniform() < 0.5) {
@@ -1189,6 +1407,10 @@ int Bench::run() {
               corr_refused_, corr_opens_);
   CHECK(corr_refused_ > 4 && corr_opens_ > 5, "too few CORR refusals (%d) or openings (%d)",
         corr_refused_, corr_opens_);
+  std::printf("  %d openings that switch LEAK, %d counter clears beside a flagged round\n",
+              leak_opens_, leak_clears_);
+  CHECK(leak_opens_ > 5 && leak_clears_ > 0, "too few LEAK openings (%d) or clears (%d)",
+        leak_opens_, leak_clears_);
   CHECK(weights_refused_ > 30 && weights_opens_ > 5 && weights_cancels_ > 1,
         "too few refusals (%d), openings (%d) or cancels (%d) for weights", weights_refused_,
         weights_opens_, weights_cancels_);
