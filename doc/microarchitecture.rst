@@ -1216,22 +1216,22 @@ Register block
 
 ``kuf_csr`` takes the ``s_axil_`` port, holds the shadow set, the epoch table
 and the counters, and drives ``irq``. Counters take pulses from the units
-above (windows, clusters, growth steps, overflow drops, framing drops) and the
-decode length with each window pulse.
+above (windows, clusters, growth steps, overflow drops, framing drops, rounds
+with leakage flags) and the decode length with each window pulse.
 
 .. csv-table::
    :header: Port group, Signals, Meaning
 
-   format (to ingest), "fmt_distance, fmt_erasure, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
-   pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_streams, epoch_free, epoch_next", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is high while some ``epoch_in_use`` bit is low, and ``epoch_next`` is the first free entry after ``fmt_epoch`` in ring order, ``fmt_epoch`` itself last"
+   format (to ingest), "fmt_distance, fmt_erasure, fmt_leak, fmt_streams, fmt_epoch", format fields and index of the newest epoch (``fmt_streams`` is the count minus one)
+   pending set (to ingest), "pend_valid, pend_format, pend_distance, pend_erasure, pend_leak, pend_streams, epoch_free, epoch_next", "the set waiting for its epoch, and whether it changes a format field; ``epoch_free`` is high while some ``epoch_in_use`` bit is low, and ``epoch_next`` is the first free entry after ``fmt_epoch`` in ring order, ``fmt_epoch`` itself last"
    open (from ingest), "epoch_open, packet_start", "pulses in the cycle a first beat is taken; ``epoch_open`` opens the pending set in entry ``epoch_next``"
-   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", "combinational read of one entry; weight of field ``f = 4 * basis + class`` at bits ``3f + 2 : 3f``"
+   epoch table, "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_leak, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", "combinational read of one entry; weight of field ``f = 4 * basis + class`` at bits ``3f + 2 : 3f``"
    epoch use (from top), "epoch_in_use[EPOCHS]", "``ingest_epoch_use`` OR the window manager's ``epoch_in_use``"
    newest window (to window manager), "newest_window[LAYER_W]", window size of the newest epoch
    round timer, "round_period[AXIL_DATA_W]", "ROUND_PERIOD, with 0 given as 1"
    stagger, "stagger_k[4*LAYER_W]", shown in STAGGER
    status, busy, shown in STATUS.BUSY
-   events, "drop_overflow, drop_framing, stat_window, stat_decode_cycles[AXIL_DATA_W], stat_grow_step, stat_cluster", pulses (the decode length comes with ``stat_window``)
+   events, "drop_overflow, drop_framing, stat_window, stat_decode_cycles[AXIL_DATA_W], stat_grow_step, stat_cluster, leak_round", pulses (the decode length comes with ``stat_window``)
    frames, "observables[2*STREAMS], frame_rd_stream, frame_rd_pauli, frame_rd_word, frame_rd_data[AXIL_DATA_W]", frame read port driven from FRAME_SEL
 
 ``newest_window`` was added to the original port list for the window
@@ -1243,6 +1243,15 @@ checks. CORR is kept in the set like BASIS and read out as ``epoch_corr``.
 It is no format field, so a set that differs from the newest epoch in CORR
 alone is refused with EPOCH_FULL while all four entries are in use, as a
 basis change is.
+
+LEAK is kept in the set like ERASURE and compared with it as a format field.
+A set that turns LEAK on or off therefore makes ``pend_format`` high, waits
+whole for the format switch and is never refused with EPOCH_FULL. LEAK adds
+no refusal rule. ``fmt_leak``, ``pend_leak`` and ``epoch_leak`` read it from
+the newest epoch, the pending set and entry ``epoch_sel``. For example, a
+CONFIG write of 0x00822211 from reset reads back at once in CONFIG, while
+ACTIVE and ``fmt_leak`` keep LEAK off until ingest opens the set at the
+format switch.
 
 The write address and the write data are each held in a one-entry register,
 so ``s_axil_awready`` and ``s_axil_wready`` are low only while their own
@@ -1270,7 +1279,17 @@ CONFIG write (checked against the epoch the opening makes newest), then STATUS
 write-one-to-clear followed by the new flag events, and a counter clear
 overrides the events of its cycle. A window pulse whose decode length is
 above WORST_CYC stores it and the new WINDOWS count in WORST_WIN, and a tie
-keeps the older window. Counters wrap at ``2^32``.
+keeps the older window. Counters wrap at ``2^32``. LEAK_ROUNDS counts the
+``leak_round`` pulses under the same rules, so a clear in the cycle of a
+pulse leaves it at 0.
+
+With LEAK never written and ``leak_round`` low, the block is cycle-exact with
+its release 1.2 RTL. ``make prove-csr-release`` proves this with
+SymbiYosys (``abc pdr``). It takes ``kuf_csr.v`` of commit 9714d64 from the
+history, so it needs a clone with that commit, and compares every output of
+the two copies in every cycle after a common reset, for any input sequence
+in which no CONFIG write sets LEAK in a strobed byte. The new outputs must
+stay low as well. The proof took 75 s on one core.
 
 Wrappers
 --------
