@@ -745,6 +745,22 @@ void Bench::leak_tests(const uint32_t* all_registers, int count) {
         "LEAK change not opened once an entry was free");
   in_use_ = 0;
 
+  // A write that takes effect as a pending set opens is checked against that
+  // set, so differing from it in LEAK alone is still a format change
+  const uint32_t erasure9_4 = leak_erasure9 & ~kLeak;
+  write(kConfig, leak_erasure9);
+  idle_until_quiet();
+  open_at_write_ = true;
+  write(kConfig, erasure9_4);
+  for (uint32_t addr : {kStatus, kConfig, kActive}) read(addr);
+  idle_until_quiet();
+  open_at_write_ = false;
+  CHECK(m_.epoch == 2 && m_.table[2] == leak_erasure9 && m_.pend_valid && m_.pend_format &&
+            m_.pending == erasure9_4,
+        "LEAK off written as LEAK opened: pending %d, format %d", m_.pend_valid, m_.pend_format);
+  packets(1);
+  CHECK(m_.epoch == 3 && !top_->fmt_leak, "LEAK off after the opening not switched");
+
   // LEAK adds no refusal: every combination the rules allow is taken with
   // LEAK on, and each refused set stays refused with it
   int refused = refused_, combinations = 0;
