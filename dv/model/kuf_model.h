@@ -331,7 +331,7 @@ class WindowDecoder {
   std::vector<uint32_t> root_;
   std::vector<uint8_t> growth_;
   std::vector<uint8_t> full_;    // NW, NE, SW, SE, UP
-  std::vector<uint8_t> erased_;  // erased spatial ports, kept for the edge rule
+  std::vector<uint8_t> erased_;  // erased ports (spatial and up), kept for the edge rule
   std::vector<uint8_t> defect_;
   std::vector<uint8_t> parity_;
   std::vector<uint8_t> busy_;

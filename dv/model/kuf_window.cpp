@@ -149,6 +149,10 @@ WindowDecoder::WindowDecoder(const WindowSpec& spec, std::shared_ptr<const Geome
   if (!spec_.erasures.empty() && static_cast<int>(spec_.erasures.size()) != spec_.layers) {
     throw ModelError("window: erasures must be empty or one entry per layer");
   }
+  if (!spec_.time_erasures.empty() &&
+      static_cast<int>(spec_.time_erasures.size()) != spec_.layers) {
+    throw ModelError("window: time erasures must be empty or one entry per layer");
+  }
   if (spec_.basis != Basis::X && spec_.basis != Basis::Z) {
     throw ModelError("window: basis must be X or Z");
   }
@@ -201,7 +205,8 @@ bool WindowDecoder::edge_rule(int layer, int tile, int port) const {
   const Role r = role(layer, tile, port);
   if (r == kRoleOff) return false;
   const int v = vertex(layer, tile);
-  if (port < kLinks && ((erased_[v] >> port) & 1)) return true;
+  if (port <= kPortUp && ((erased_[v] >> port) & 1)) return true;
+  if (port == kPortDown && ((erased_[vertex(layer - 1, tile)] >> kPortUp) & 1)) return true;
   const int w = weight(layer, tile, port);
   if (r == kRoleBoundary) return growth_[v] >= w;
   const int u = neighbour_id(layer, tile, port) - 1;
@@ -251,22 +256,40 @@ void WindowDecoder::load() {
       defect_[v] = spec_.defects[l][t];
       parity_[v] = defect_[v];
     }
-    if (spec_.erasures.empty()) continue;
-    const DataBits& image = spec_.erasures[l];
-    for (int position = 0; position < kDataBits; ++position) {
-      if (image[position] && geometry_->tiles_of_position(position).empty()) {
-        throw ModelError("window: erasure outside the code at position " +
-                         std::to_string(position));
+
+    // Erased spatial edges
+    if (!spec_.erasures.empty()) {
+      const DataBits& image = spec_.erasures[l];
+      for (int position = 0; position < kDataBits; ++position) {
+        if (image[position] && geometry_->tiles_of_position(position).empty()) {
+          throw ModelError("window: erasure outside the code at position " +
+                           std::to_string(position));
+        }
+      }
+      for (int t : code_tiles_) {
+        const int v = vertex(l, t);
+        for (int port = 0; port < kLinks; ++port) {
+          if (geometry_->role(t, port) == kRoleOff) continue;
+          if (image[geometry_->data_position(t, port)]) erased_[v] |= 1u << port;
+        }
       }
     }
-    for (int t = 0; t < tiles_; ++t) {
-      if (!geometry_->in_code(t)) continue;
-      const int v = vertex(l, t);
-      for (int port = 0; port < kLinks; ++port) {
-        if (geometry_->role(t, port) == kRoleOff) continue;
-        if (!image[geometry_->data_position(t, port)]) continue;
-        erased_[v] |= 1u << port;
+
+    // Erased up edges. A flag where the up port is off (the newest layer of
+    // a final window, code capacity) has no edge to erase and is dropped.
+    if (!spec_.time_erasures.empty()) {
+      const TileBits& flags = spec_.time_erasures[l];
+      for (int t = 0; t < tiles_; ++t) {
+        if (!flags[t]) continue;
+        if (!geometry_->in_code(t)) {
+          throw ModelError("window: time erasure outside the code at " + where(l, t));
+        }
+        if (role(l, t, kPortUp) != kRoleOff) erased_[vertex(l, t)] |= 1u << kPortUp;
       }
+    }
+
+    for (int t : code_tiles_) {
+      const int v = vertex(l, t);
       full_[v] = erased_[v];
       busy_[v] = erased_[v] != 0;
     }
@@ -402,7 +425,7 @@ bool WindowDecoder::merge() {
       if (role(l, t, kPortUp) != kRoleNeighbour) continue;
       const int u = v + tiles_;
       const uint8_t bit = static_cast<uint8_t>(1u << kPortUp);
-      const bool rule = growth_[v] + growth_[u] >= time_weight;
+      const bool rule = ((erased_[v] >> kPortUp) & 1) || growth_[v] + growth_[u] >= time_weight;
       const bool stored = full_[v] & bit;
       if (stored && !rule) throw ModelError("full time edge off its rule at " + where(l, t));
       if (!stored && rule) full_[v] |= bit;

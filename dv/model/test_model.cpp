@@ -2284,6 +2284,170 @@ void test_pauli_noise() {
   std::printf("Pauli noise: pure X, Y and Z, basis rates, frequencies, draw sequence\n");
 }
 
+// Window of d = 3 with every weight 2 but the time class, defects and time
+// erasures given as (layer, tile) pairs
+WindowSpec time_window(int layers, int commit_layers, bool final, int time_weight,
+                       const std::vector<std::pair<int, int>>& defects,
+                       const std::vector<std::pair<int, int>>& flags) {
+  WindowSpec spec = layered(3, layers, commit_layers, final);
+  spec.weights[kClassTime] = time_weight;
+  for (const auto& defect : defects) spec.defects[defect.first].set(defect.second);
+  spec.time_erasures.assign(layers, TileBits());
+  for (const auto& flag : flags) spec.time_erasures[flag.first].set(flag.second);
+  return spec;
+}
+
+void test_time_erasures() {
+  // A measurement error of tile 8 in round 0: the flag joins both layers at
+  // LOAD whatever the time weight
+  for (int time_weight : {1, 7}) {
+    const std::string name = "flagged time edge, weight " + std::to_string(time_weight);
+    const WindowSpec spec = time_window(2, 2, true, time_weight, {{0, 8}, {1, 8}}, {{0, 8}});
+    expect_mask(name.c_str(), spec, 0, {{}, {}}, {{1, 8, kPortDown}});
+    WindowDecoder decoder(spec);
+    decoder.load();
+    const uint32_t below = decoder.word(0, 8);
+    const uint32_t above = decoder.word(1, 8);
+    CHECK(full_of(below) == (1u << kPortUp) && ((below >> kWordBusy) & 1),
+          "%s: up bit and busy at LOAD, %s", name.c_str(), word_to_string(below).c_str());
+    CHECK(full_of(above) == 0 && !((above >> kWordBusy) & 1),
+          "%s: the layer above keeps no bit of the edge, %s", name.c_str(),
+          word_to_string(above).c_str());
+    CHECK(decoder.fully_grown(1, 8, kPortDown) && decoder.edge_rule(1, 8, kPortDown),
+          "%s: down edge of the layer above full", name.c_str());
+    CHECK(decoder.merge() == false && (decoder.word(1, 8) & kWordRootMask) == 9,
+          "%s: one even cluster after the first MERGE", name.c_str());
+  }
+
+  // The same events without the flag: one step at weight 1, and at weight 7
+  // each layer reaches the left boundary on its own
+  expect_mask("unflagged time edge, weight 1", time_window(2, 2, true, 1, {{0, 8}, {1, 8}}, {}),
+              1, {{}, {}}, {{1, 8, kPortDown}});
+  expect_mask("unflagged time edge, weight 7", time_window(2, 2, true, 7, {{0, 8}, {1, 8}}, {}),
+              2, {{0, 0}, {0, 0}}, {{1, 8, kPortNW}, {0, 8, kPortNW}});
+
+  // A flag on the newest layer of a non-final window erases the open time
+  // boundary. With the flag below it as well, the lone defect of layer 0 is
+  // corrected in time and toggles the event of the first buffer layer.
+  {
+    const WindowSpec spec = time_window(2, 1, false, 7, {{1, 8}}, {{1, 8}});
+    WindowDecoder decoder(spec);
+    decoder.load();
+    CHECK(full_of(decoder.word(1, 8)) == (1u << kPortUp), "open boundary erased at LOAD");
+    CHECK(!decoder.merge() && (decoder.word(1, 8) & kWordRootMask) == 0,
+          "newest-layer flag: cluster rooted at the boundary");
+    decoder.peel();
+    decoder.commit();
+    decoder.check_invariants();
+    CHECK(decoder.edges().empty() && decoder.result().writeback.none(),
+          "a buffer-region cluster is not peeled");
+  }
+  {
+    const WindowSpec spec = time_window(2, 1, false, 7, {{0, 8}}, {{0, 8}, {1, 8}});
+    expect_mask("flags to the open boundary", spec, 0, {{}}, {{0, 8, kPortUp}, {1, 8, kPortUp}});
+    WindowDecoder decoder(spec);
+    decoder.run();
+    TileBits toggled;
+    toggled.set(8);
+    CHECK(decoder.result().writeback == toggled, "write-back of the erased crossing edge");
+  }
+  expect_mask("no flag, open boundary", time_window(2, 1, false, 7, {{0, 8}}, {}), 2, {{0, 0}},
+              {{0, 8, kPortNW}});
+
+  // No up edge to erase: the newest layer of a final window, code capacity
+  {
+    const WindowSpec spec = time_window(2, 2, true, 2, {{1, 8}}, {{1, 8}});
+    WindowDecoder decoder(spec);
+    decoder.load();
+    CHECK(full_of(decoder.word(1, 8)) == 0 && !((decoder.word(1, 8) >> kWordBusy) & 1),
+          "flag on the newest layer of a final window ignored");
+    expect_mask("final newest flag", spec, 2, {{}, {0, 0}}, {{1, 8, kPortNW}});
+  }
+  {
+    WindowSpec spec = time_window(2, 2, true, 2, {{0, 8}}, {{0, 8}});
+    spec.code_capacity = true;
+    WindowDecoder decoder(spec);
+    decoder.load();
+    CHECK(full_of(decoder.word(0, 8)) == 0, "flag ignored in code capacity");
+    expect_mask("code-capacity flag", spec, 2, {{0, 0}, {}}, {{0, 8, kPortNW}});
+  }
+
+  // Time erasures beside spatial ones, and the checks of the spec
+  {
+    WindowSpec spec = time_window(3, 2, false, 5, {{0, 8}, {2, 16}}, {{0, 8}, {1, 16}});
+    spec.erasures.assign(3, DataBits());
+    spec.erasures[1].set(1 * kDataCols + 1);
+    expect_mask("time and spatial erasures", spec, 0, {{}, {1, 1}},
+                {{2, 16, kPortDown}, {1, 16, kPortNW}, {1, 8, kPortDown}});
+  }
+  {
+    WindowSpec spec = time_window(2, 2, true, 2, {}, {});
+    spec.time_erasures.resize(1);
+    bool refused = false;
+    try {
+      WindowDecoder decoder(spec);
+    } catch (const ModelError&) {
+      refused = true;
+    }
+    CHECK(refused, "time erasures of the wrong layer count refused");
+    spec.time_erasures.assign(2, TileBits());
+    spec.time_erasures[0].set(3);
+    refused = false;
+    try {
+      WindowDecoder decoder(spec);
+      decoder.load();
+    } catch (const ModelError&) {
+      refused = true;
+    }
+    CHECK(refused, "time erasure outside the code refused");
+  }
+
+  // Random windows with time erasures and random weights, invariants checked
+  std::mt19937_64 rng(0x4c45414b);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int windows = 0;
+  int erased_edges = 0;
+  for (int distance = kDistanceMin; distance <= kDistanceMax; distance += 2) {
+    const Geometry geometry(distance);
+    for (int i = 0; i < 48; ++i) {
+      const bool code_capacity = i % 8 == 7;
+      WindowSpec spec = random_window(rng, distance, 2 * distance, code_capacity, i % 2 == 1);
+      for (int c = 0; c < kClasses; ++c) spec.weights[c] = 1 + static_cast<int>(rng() % 7);
+      spec.basis = i % 3 == 0 ? Basis::Z : Basis::X;
+      const double f = 0.2 * unit(rng);
+      spec.time_erasures.assign(spec.layers, TileBits());
+      for (int l = 0; l < spec.layers; ++l) {
+        for (int t = 0; t < kTiles; ++t) {
+          if (geometry.in_code(t) && unit(rng) < f) spec.time_erasures[l].set(t);
+        }
+      }
+      WindowDecoder decoder(spec);
+      try {
+        decoder.run();
+      } catch (const ModelError& e) {
+        CHECK(false, "random time erasures d=%d i=%d: %s", distance, i, e.what());
+        continue;
+      }
+      const std::vector<uint32_t>& load = decoder.phases().at(0).words;
+      for (int l = 0; l < spec.layers; ++l) {
+        for (int t = 0; t < kTiles; ++t) {
+          if (!geometry.in_code(t)) continue;
+          const bool edge = decoder.role(l, t, kPortUp) != kRoleOff;
+          const bool up = (full_of(load[l * kTiles + t]) >> kPortUp) & 1;
+          CHECK(up == (edge && spec.time_erasures[l][t]),
+                "random time erasures d=%d i=%d: up bit at LOAD, layer %d tile %d", distance, i,
+                l, t);
+          erased_edges += up ? 1 : 0;
+        }
+      }
+      ++windows;
+    }
+  }
+  std::printf("time erasures: flagged up edges, open boundary, ignored flags, %d random windows "
+              "with %d erased time edges\n",
+              windows, erased_edges);
+}
+
 }  // namespace
 
 int main() {
@@ -2308,6 +2472,7 @@ int main() {
       {"correlation with erasure and weights", test_correlation_erasure_weights},
       {"correlation random", test_correlation_random},
       {"Pauli noise", test_pauli_noise},
+      {"time erasures", test_time_erasures},
   };
   for (const auto& test : tests) {
     try {
