@@ -149,7 +149,8 @@ std::string Config::check() const {
 }
 
 bool Config::same_format(const Config& other) const {
-  return distance == other.distance && erasure == other.erasure && streams == other.streams;
+  return distance == other.distance && erasure == other.erasure && leak == other.leak &&
+         streams == other.streams;
 }
 
 bool Config::same_set(const Config& other) const {
@@ -221,6 +222,7 @@ void Model::reset() {
   }
   stats_.clear();
   dropped_[0] = dropped_[1] = 0;
+  leak_rounds_ = 0;
   timer_cycle_ = 0;
   timer_count_ = 0;
   phase_g_ = 0;
@@ -391,6 +393,15 @@ void Model::push_round(int stream, const RoundInput& round, const EpochRef& epoc
   if (config.erasure ? round.erasure.size() != qubits : !round.erasure.empty()) {
     throw ModelError("push_round: erasure vector must hold d*d flags exactly when erasure is on");
   }
+  const bool leak_sized = config.leak ? round.leak_data.size() == qubits &&
+                                            round.leak_meas_x.size() == stabilizers &&
+                                            round.leak_meas_z.size() == stabilizers
+                                      : round.leak_data.empty() && round.leak_meas_x.empty() &&
+                                            round.leak_meas_z.empty();
+  if (!leak_sized) {
+    throw ModelError("push_round: leakage vectors must hold d*d and (d*d-1)/2 flags exactly "
+                     "when LEAK is on");
+  }
   Stream& st = streams_[stream];
   if (!st.rounds.empty() && st.rounds.back().epoch->number > epoch->number) {
     throw ModelError("push_round: a round carries an older epoch than the round before it");
@@ -412,6 +423,24 @@ void Model::push_round(int stream, const RoundInput& round, const EpochRef& epoc
     if (round.final) st.reference[basis].assign(kTiles, 0);
   }
   for (size_t q = 0; q < round.erasure.size(); ++q) entry.erasure[q] = round.erasure[q] & 1;
+
+  // Leakage flags: data-qubit flags of this round and the last accepted one
+  // go into the stored flags, measure-qubit flags into tile order like the events
+  bool leaked = false;
+  DataBits leak_data;
+  for (size_t q = 0; q < round.leak_data.size(); ++q) leak_data[q] = round.leak_data[q] & 1;
+  entry.erasure |= leak_data | st.held_leak;
+  st.held_leak = round.final ? DataBits() : leak_data;
+  leaked |= leak_data.any();
+  for (int basis = 0; basis < 2; ++basis) {
+    const std::vector<uint8_t>& flags = basis == 0 ? round.leak_meas_x : round.leak_meas_z;
+    for (size_t index = 0; index < flags.size(); ++index) {
+      if (!(flags[index] & 1)) continue;
+      entry.measure_leak[basis].set(geometry.tile_of_index(static_cast<int>(index)));
+      leaked = true;
+    }
+  }
+  if (leaked) ++leak_rounds_;
 
   // Stagger of a new run, with W of the round's epoch
   if (st.run_start_next) {
@@ -446,6 +475,7 @@ void Model::drop_round(int stream, DropCause cause, bool final, const EpochRef& 
   if (!final) return;
   st.reference[0].assign(kTiles, 0);
   st.reference[1].assign(kTiles, 0);
+  st.held_leak.reset();
   if (!st.open_run || st.rounds.empty()) return;
   if (!st.rounds.back().end_of_run) st.rounds.back().end_of_run = true;
   st.open_run = false;
@@ -519,12 +549,20 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
     spec.basis = b;
     spec.weights = config.weights[basis];
     const bool marked = correlated && b == Basis::Z;
+    const bool stored_flags = config.erasure || config.leak;
     int mark_count = 0;
     for (size_t l = 0; l < layers; ++l) {
       spec.defects.push_back(st.rounds[l].events[basis]);
-      if (!config.erasure && !marked) continue;
 
-      // Erasure flags ORed with the marks of a commit layer, then rotated
+      // Measure-qubit flags erase the up edge, which the newest layer of a
+      // final window and code capacity do not have
+      if (config.leak) {
+        const bool up_edge = !config.code_capacity && !(final && l + 1 == layers);
+        spec.time_erasures.push_back(up_edge ? st.rounds[l].measure_leak[basis] : TileBits());
+      }
+      if (!stored_flags && !marked) continue;
+
+      // Stored flags ORed with the marks of a commit layer, then rotated
       const bool commit_layer = static_cast<int>(l) < commit_layers;
       DataBits image;
       for (int r = 0; r < d; ++r) {
@@ -532,7 +570,7 @@ void Model::decode_window(int stream, size_t layers, int commit_layers, bool fin
           const int q = r * d + c;
           const bool mark = marked && commit_layer && marks[l][q];
           mark_count += mark ? 1 : 0;
-          const bool flag = config.erasure && st.rounds[l].erasure[q];
+          const bool flag = stored_flags && st.rounds[l].erasure[q];
           if (mark || flag) image.set(geometry.array_position(b, r, c));
         }
       }

@@ -446,6 +446,10 @@ class Model {
   int stagger(int stream) const { return streams_[stream].stagger; }
   uint32_t next_seq(int stream) const { return streams_[stream].next_seq; }
   uint64_t dropped(DropCause cause) const { return dropped_[static_cast<int>(cause)]; }
+  // LEAK_ROUNDS since reset: buffered rounds with a leakage flag inside the code
+  uint64_t leak_rounds() const { return leak_rounds_; }
+  // Data-qubit leakage flags of the stream's last accepted round, physical order
+  const DataBits& held_leak(int stream) const { return streams_[stream].held_leak; }
   // Epoch of the newest buffered round of a stream, null when none is buffered
   EpochRef newest_round_epoch(int stream) const;
 
@@ -463,11 +467,13 @@ class Model {
     uint32_t seq;
     EpochRef epoch;
     TileBits events[2];  // X, Z, tile order
-    DataBits erasure;    // physical r*d + c
+    DataBits erasure;    // stored flags, physical r*d + c
+    TileBits measure_leak[2];  // measure-qubit flags, X, Z, tile order
     bool end_of_run;
   };
   struct Stream {
     std::vector<uint8_t> reference[2];
+    DataBits held_leak;  // follows the reference's rules
     uint32_t next_seq = 0;
     uint32_t pointer = 0;
     std::deque<Buffered> rounds;  // seq >= pointer
@@ -502,6 +508,7 @@ class Model {
   std::array<std::deque<Record>, kStreams> records_;
   std::vector<WindowStats> stats_;
   uint64_t dropped_[2] = {0, 0};
+  uint64_t leak_rounds_ = 0;
   uint32_t round_period_ = 575;
   uint64_t timer_cycle_ = 0;
   uint64_t timer_count_ = 0;
