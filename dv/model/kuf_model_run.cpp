@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <fstream>
 #include <functional>
 #include <mutex>
@@ -29,6 +30,7 @@ struct Options {
   uint64_t seed = 1;
   long total_rounds = 2000;
   int distance = 17;
+  bool distance_given = false;
   int streams = 1;
   std::string defs = kDefinitionsPath;
   long data_ppm = 2000;
@@ -42,6 +44,7 @@ struct Options {
   std::array<long, 3> pauli_ppm = {0, 0, 0};
   bool target = true;
   std::string export_path;
+  double leak = 0.005;
 };
 
 [[noreturn]] void usage() {
@@ -55,6 +58,9 @@ struct Options {
                "       kuf_model_run corr [--distance D] [--shots N] [--noise depolarizing|independent]\n"
                "                          [--data-ppm P] [--noise pauli --pauli-ppm X,Y,Z]\n"
                "                          [--measurement-ppm P] [--weights WORD] [--seed S]\n"
+               "                          [--threads T] [--min-failures F] [--stop-at F]\n"
+               "                          [--target 0|1] [--export FILE]\n"
+               "       kuf_model_run leak [--distance D] [--shots N] [--p P] [--leak PL] [--seed S]\n"
                "                          [--threads T] [--min-failures F] [--stop-at F]\n"
                "                          [--target 0|1] [--export FILE]\n");
   std::exit(2);
@@ -79,6 +85,7 @@ Options parse(int argc, char** argv) {
       o.seed = std::stoull(value);
     } else if (arg == "--distance") {
       o.distance = std::stoi(value);
+      o.distance_given = true;
     } else if (arg == "--streams") {
       o.streams = std::stoi(value);
     } else if (arg == "--defs") {
@@ -108,6 +115,8 @@ Options parse(int argc, char** argv) {
       o.target = std::stoi(value) != 0;
     } else if (arg == "--export") {
       o.export_path = value;
+    } else if (arg == "--leak") {
+      o.leak = std::stod(value);
     } else {
       usage();
     }
@@ -204,12 +213,12 @@ using ShotLog = std::function<std::string(long shot, const std::vector<RoundInpu
 // compared against. Shots come in blocks with a seed of their own, so the
 // figures do not depend on the thread count.
 PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_config,
-                 const Config& second_config, const ShotLog& shot_log) {
+                 const Config& second_config, const ShotLog& shot_log, int counted = 0) {
   const int d = o.distance;
   const long blocks = (o.shots + o.block - 1) / o.block;
 
   // With a stop count the run ends at the shortest prefix of blocks, in
-  // block order, whose failures under the first configuration reach it
+  // block order, whose failures under the counted configuration reach it
   std::vector<PairCounts> per_block(static_cast<size_t>(blocks));
   std::vector<uint8_t> done(static_cast<size_t>(blocks), 0);
   long prefix = 0;
@@ -221,6 +230,7 @@ PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_
   auto worker = [&]() {
     Model models[2] = {Model(first_config), Model(second_config)};
     std::vector<RoundInput> rounds;
+    RoundInput unflagged;
     for (long block = next_block++; block < blocks && !stop; block = next_block++) {
       PairCounts counts;
       NoisyStream source(d, rates, block_seed(o.seed, d, block));
@@ -233,7 +243,19 @@ PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_
                          first_config.round_period;
         for (int r = 0; r <= d; ++r) {
           const RoundInput round = source.round(r == d, cycle);
-          for (Model& model : models) model.push_round(0, round);
+          for (Model& model : models) {
+            if (model.config().leak || round.leak_data.empty()) {
+              model.push_round(0, round);
+              continue;
+            }
+
+            // A set with LEAK off takes the same round without its flags
+            unflagged = round;
+            unflagged.leak_data.clear();
+            unflagged.leak_meas_x.clear();
+            unflagged.leak_meas_z.clear();
+            model.push_round(0, unflagged);
+          }
           cycle += first_config.round_period;
           if (shot_log) rounds.push_back(round);
         }
@@ -262,7 +284,7 @@ PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_
       per_block[block] = std::move(counts);
       done[block] = 1;
       while (prefix < blocks && done[prefix] && !(o.stop_at > 0 && prefix_failures >= o.stop_at)) {
-        prefix_failures += per_block[prefix].fail[0];
+        prefix_failures += per_block[prefix].fail[counted];
         ++prefix;
       }
       if (o.stop_at > 0 && prefix_failures >= o.stop_at) stop = true;
@@ -293,6 +315,42 @@ PairRun run_pair(const Options& o, const NoiseRates& rates, const Config& first_
   return run;
 }
 
+// Labels of a paired run's report
+struct PairText {
+  const char* decoder[2];
+  const char* only[2];      // "only X" in the paired counts
+  const char* counted;      // the failures the stop rule counts
+};
+
+// Prints the table and counts of a paired run. Returns whether the counted
+// decoder reached the failures asked for.
+bool report_pair(const Options& o, const PairRun& run, const PairText& text, int counted) {
+  const PairCounts& total = run.total;
+  const int width = static_cast<int>(std::max(std::strlen(text.decoder[0]),
+                                              std::strlen(text.decoder[1]))) + 1;
+  std::printf("%-*s %-8s %-8s %-8s %-10s %-22s\n", width, "decoder", "fail X", "fail Z", "fails",
+              "rate", "95% interval (Wilson)");
+  for (int m = 0; m < 2; ++m) {
+    std::printf("%-*s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n", width, text.decoder[m],
+                total.fail_x[m], total.fail_z[m], total.fail[m],
+                static_cast<double>(total.fail[m]) / static_cast<double>(total.shots), run.low[m],
+                run.high[m]);
+  }
+  std::printf("paired shots: %ld fail in both, %ld only %s, %ld only %s; %ld shots, %.0f s\n",
+              total.both, total.fail[0] - total.both, text.only[0], total.fail[1] - total.both,
+              text.only[1], total.shots, run.seconds);
+  if (o.stop_at > 0) {
+    std::printf("shots: blocks of %ld in order until %ld %s, at most %ld\n", o.block, o.stop_at,
+                text.counted, o.shots);
+  }
+  const bool enough = run.complete && total.fail[counted] >= o.min_failures;
+  if (!enough) {
+    std::printf("fewer than %ld %s: too few shots for the comparison\n", o.min_failures,
+                text.counted);
+  }
+  return enough;
+}
+
 // Every weight 2 against the weights derived from the error rates
 int run_weights(const Options& o) {
   const int d = o.distance;
@@ -314,28 +372,11 @@ int run_weights(const Options& o) {
   std::fflush(stdout);
 
   const PairRun run = run_pair(o, rates, unweighted, weighted, nullptr);
-  const PairCounts& total = run.total;
-  std::printf("%-11s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
-              "rate", "95% interval (Wilson)");
-  for (int m = 0; m < 2; ++m) {
-    std::printf("%-11s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n", m ? "weighted" : "unweighted",
-                total.fail_x[m], total.fail_z[m], total.fail[m],
-                static_cast<double>(total.fail[m]) / static_cast<double>(total.shots), run.low[m],
-                run.high[m]);
-  }
-  std::printf("paired shots: %ld fail in both, %ld only unweighted, %ld only weighted; %ld shots, "
-              "%.0f s\n",
-              total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
-              run.seconds);
-  if (o.stop_at > 0) {
-    std::printf("shots: blocks of %ld in order until %ld unweighted failures, at most %ld\n",
-                o.block, o.stop_at, o.shots);
-  }
-  const bool enough = run.complete && total.fail[0] >= o.min_failures;
-  if (!enough) {
-    std::printf("fewer than %ld unweighted failures: too few shots for the comparison\n",
-                o.min_failures);
-  }
+  const bool enough = report_pair(o, run,
+                                  {{"unweighted", "weighted"},
+                                   {"unweighted", "weighted"},
+                                   "unweighted failures"},
+                                  0);
   const bool apart = run.high[1] < run.low[0];
   std::printf("weighted below unweighted with the intervals apart: %s\n", apart ? "met" : "NOT met");
   return enough && apart ? 0 : 1;
@@ -415,28 +456,11 @@ int run_corr(const Options& o) {
     std::printf("exported %ld shots to %s\n", total.shots, o.export_path.c_str());
   }
 
-  std::printf("%-16s %-8s %-8s %-8s %-10s %-22s\n", "decoder", "fail X", "fail Z", "fails",
-              "rate", "95% interval (Wilson)");
-  for (int m = 0; m < 2; ++m) {
-    std::printf("%-16s %-8ld %-8ld %-8ld %-10.3e %.3e to %.3e\n",
-                m ? "correlation on" : "correlation off", total.fail_x[m], total.fail_z[m],
-                total.fail[m], static_cast<double>(total.fail[m]) / static_cast<double>(total.shots),
-                run.low[m], run.high[m]);
-  }
-  std::printf("paired shots: %ld fail in both, %ld only without correlation, %ld only with it; "
-              "%ld shots, %.0f s\n",
-              total.both, total.fail[0] - total.both, total.fail[1] - total.both, total.shots,
-              run.seconds);
-  if (o.stop_at > 0) {
-    std::printf("shots: blocks of %ld in order until %ld failures without correlation, at most "
-                "%ld\n",
-                o.block, o.stop_at, o.shots);
-  }
-  const bool enough = run.complete && total.fail[0] >= o.min_failures;
-  if (!enough) {
-    std::printf("fewer than %ld failures without correlation: too few shots for the comparison\n",
-                o.min_failures);
-  }
+  const bool enough = report_pair(o, run,
+                                  {{"correlation off", "correlation on"},
+                                   {"without correlation", "with it"},
+                                   "failures without correlation"},
+                                  0);
   const bool below = run.high[1] < run.low[0];
   const bool above = run.low[1] > run.high[0];
   const char* outcome = below ? "below, intervals apart"
@@ -448,6 +472,104 @@ int run_corr(const Options& o) {
   }
   std::printf("correlation on against off: %s (reported, no target)\n", outcome);
   return enough ? 0 : 1;
+}
+
+std::string bit_text(const std::vector<uint8_t>& flags) {
+  std::string out;
+  for (uint8_t flag : flags) out += flag ? '1' : '0';
+  return out;
+}
+
+// LEAK off against LEAK on over the same physical errors, at distances 5
+// and 9 unless one is given
+int run_leak(const Options& o) {
+  const double p = o.p < 0 ? 0.005 : o.p;
+  NoiseRates rates = NoiseRates::phenomenological(p, p);
+  rates.leak = o.leak;
+  const std::vector<int> distances = o.distance_given ? std::vector<int>{o.distance}
+                                                      : std::vector<int>{5, 9};
+  if (!o.export_path.empty() && distances.size() != 1) {
+    throw ModelError("leak: --export needs one --distance");
+  }
+  std::printf("accuracy-leak: phenomenological p = %.4f (data and measurement), leakage p_L = "
+              "%.4f (data and measure qubits), W = 2d, basis both, every weight 2, seed %llu, "
+              "%d threads\n",
+              p, o.leak, static_cast<unsigned long long>(o.seed), o.threads);
+  std::fflush(stdout);
+
+  bool met = true;
+  std::vector<double> rate_on;
+  std::vector<std::array<double, 2>> interval_on;
+  for (int d : distances) {
+    Options run_options = o;
+    run_options.distance = d;
+    Config off;
+    off.distance = d;
+    off.window = 2 * d;
+    off.basis = Basis::Both;
+    Config on = off;
+    on.leak = true;
+
+    // Export: per shot a "shot N" line, one "round" line per round with the
+    // raw X and Z stabilizers, the data-qubit flags and the X and Z
+    // measure-qubit flags (packet order, 0 or 1 per bit, the last round
+    // final), then "failed OFF ON" with the failures of LEAK off and on
+    // (bit 0 X basis, bit 1 Z basis)
+    ShotLog shot_log;
+    if (!o.export_path.empty()) {
+      shot_log = [](long shot, const std::vector<RoundInput>& rounds, const int outcome[2]) {
+        std::string out = "shot " + std::to_string(shot) + "\n";
+        for (const RoundInput& round : rounds) {
+          out += "round " + bit_text(round.x) + " " + bit_text(round.z) + " " +
+                 bit_text(round.leak_data) + " " + bit_text(round.leak_meas_x) + " " +
+                 bit_text(round.leak_meas_z) + "\n";
+        }
+        out += "failed " + std::to_string(outcome[0]) + " " + std::to_string(outcome[1]) + "\n";
+        return out;
+      };
+    }
+    const PairRun run = run_pair(run_options, rates, off, on, shot_log, 1);
+    const PairCounts& total = run.total;
+    if (shot_log) {
+      std::ofstream out(o.export_path);
+      out << "# kuf_model_run leak: d " << d << ", p " << p << ", p_L " << o.leak << ", seed "
+          << o.seed << ", blocks of " << o.block << "\n"
+          << "# per shot: round lines of raw X, raw Z, data-qubit flags, X and Z measure-qubit\n"
+          << "# flags in packet order, the last one final; then the failures with LEAK off and\n"
+          << "# on (bit 0 X basis, bit 1 Z basis)\n";
+      for (const PairCounts& counts : run.blocks) out << counts.log;
+      if (!out) throw ModelError("cannot write " + o.export_path);
+      std::printf("exported %ld shots to %s\n", total.shots, o.export_path.c_str());
+    }
+
+    std::printf("d = %d, W = %d, up to %ld shots of %d rounds\n", d, 2 * d, o.shots, d + 1);
+    const bool enough = report_pair(o, run,
+                                    {{"LEAK off", "LEAK on"},
+                                     {"with LEAK off", "with LEAK on"},
+                                     "failures with LEAK on"},
+                                    1);
+    const bool below = run.high[1] < run.low[0];
+    if (o.target) {
+      std::printf("d = %d: LEAK on below LEAK off with the intervals apart: %s\n", d,
+                  below ? "met" : "NOT met");
+      met = met && below;
+    } else {
+      std::printf("d = %d: LEAK on against LEAK off: %s (reported, no target)\n", d,
+                  below ? "below, intervals apart" : "intervals not apart");
+    }
+    met = met && enough;
+    rate_on.push_back(static_cast<double>(total.fail[1]) / static_cast<double>(total.shots));
+    interval_on.push_back({run.low[1], run.high[1]});
+    std::fflush(stdout);
+  }
+  if (distances.size() == 2) {
+    const bool lower = rate_on[1] < rate_on[0];
+    const bool apart = interval_on[1][1] < interval_on[0][0];
+    std::printf("LEAK on, d = 9 below d = 5: %s (%s)\n", lower ? "met" : "NOT met",
+                apart ? "intervals apart" : "intervals overlap");
+    met = met && (lower || !o.target);
+  }
+  return met ? 0 : 1;
 }
 
 // Decode cycles of one basis window under the weighted tile. Every phase
@@ -601,6 +723,7 @@ int main(int argc, char** argv) {
     if (o.mode == "estimate") return run_estimate(o);
     if (o.mode == "weights") return run_weights(o);
     if (o.mode == "corr") return run_corr(o);
+    if (o.mode == "leak") return run_leak(o);
   } catch (const ModelError& e) {
     std::fprintf(stderr, "model error: %s\n", e.what());
     return 1;

@@ -9,7 +9,8 @@ MODEL_FLAGS := -O2 -std=c++17 -Wall -Wextra -Werror
 
 TEST_TARGETS += test-model
 
-.PHONY: test-model accuracy accuracy-weights accuracy-corr accuracy-corr-export estimate model-run
+.PHONY: test-model accuracy accuracy-weights accuracy-corr accuracy-corr-export accuracy-leak \
+  accuracy-leak-export estimate model-run
 
 # Threads of the weighted and correlated accuracy runs; their figures do not
 # depend on them
@@ -66,6 +67,20 @@ accuracy-corr-export: $(MODEL_BUILD)/kuf_model_run
 	$(MODEL_BUILD)/kuf_model_run corr --distance $(CORR_EXPORT_DISTANCE) \
 	  --shots $(CORR_EXPORT_SHOTS) --data-ppm 15000 --measurement-ppm 10000 --target 0 \
 	  --min-failures 0 --export $(MODEL_BUILD)/corr_shots_d$(CORR_EXPORT_DISTANCE).txt
+
+# Phenomenological errors of 0.5% with leakage of 0.5% on data and measure
+# qubits, decoded with LEAK off and on, each distance until 100 failures with
+# LEAK on
+accuracy-leak: $(MODEL_BUILD)/kuf_model_run
+	$(MODEL_BUILD)/kuf_model_run leak --shots 20000000 --stop-at 100 --threads $(MODEL_THREADS)
+
+# The first shots of the distance-5 run with the model's outcomes, for the
+# harness to send through the block
+LEAK_EXPORT_SHOTS ?= 200
+
+accuracy-leak-export: $(MODEL_BUILD)/kuf_model_run
+	$(MODEL_BUILD)/kuf_model_run leak --distance 5 --shots $(LEAK_EXPORT_SHOTS) --target 0 \
+	  --min-failures 0 --export $(MODEL_BUILD)/leak_shots_d5.txt
 
 # The conditions of the two latency targets, then distance 17 with every
 # weight 4 and every weight 7. Every run prints its figures, and the target
