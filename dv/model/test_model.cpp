@@ -6,8 +6,10 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <map>
 #include <random>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include <unistd.h>
@@ -1603,6 +1605,30 @@ struct Captured {
   std::vector<uint32_t> load;  // words after LOAD
 };
 
+// Windows of a model as decoded, by basis and first round
+struct WindowLog {
+  std::vector<Captured> windows;
+
+  void attach(Model& model) {
+    model.on_window = [this, &model](int, Basis basis, const WindowDecoder& decoder) {
+      Captured w;
+      w.basis = basis;
+      w.first_seq = model.window_stats().back().first_seq;
+      w.spec = decoder.spec();
+      w.result = decoder.result();
+      w.edges = decoder.edges();
+      w.load = decoder.phases().at(0).words;
+      windows.push_back(std::move(w));
+    };
+  }
+  const Captured* find(Basis basis, uint32_t first_seq) const {
+    for (const Captured& w : windows) {
+      if (w.basis == basis && w.first_seq == first_seq) return &w;
+    }
+    return nullptr;
+  }
+};
+
 struct DirectedRun {
   std::vector<Record> records;
   std::vector<Captured> windows;
@@ -1636,16 +1662,8 @@ DirectedRun run_directed(const Config& config, int rounds, const std::vector<Dat
   Model model(config);
   model.force_stagger(0, 0);
   DirectedRun run;
-  model.on_window = [&](int, Basis basis, const WindowDecoder& decoder) {
-    Captured w;
-    w.basis = basis;
-    w.first_seq = model.window_stats().back().first_seq;
-    w.spec = decoder.spec();
-    w.result = decoder.result();
-    w.edges = decoder.edges();
-    w.load = decoder.phases().at(0).words;
-    run.windows.push_back(std::move(w));
-  };
+  WindowLog log;
+  log.attach(model);
   std::vector<uint8_t> x_errors(d * d, 0);
   std::vector<uint8_t> z_errors(d * d, 0);
   for (int round = 0; round < rounds; ++round) {
@@ -1672,6 +1690,7 @@ DirectedRun run_directed(const Config& config, int rounds, const std::vector<Dat
   }
   Record rec;
   while (model.pop_record(0, rec)) run.records.push_back(rec);
+  run.windows = std::move(log.windows);
   run.stats = model.window_stats();
   bool truth[2] = {false, false};
   for (int i = 0; i < d; ++i) {
@@ -2448,6 +2467,421 @@ void test_time_erasures() {
               windows, erased_edges);
 }
 
+// Zero round of a set with LEAK on
+RoundInput leak_round(int distance, bool erasure, bool final) {
+  RoundInput round = zero_round(distance, erasure, final);
+  round.leak_data.assign(distance * distance, 0);
+  round.leak_meas_x.assign(round.x.size(), 0);
+  round.leak_meas_z.assign(round.z.size(), 0);
+  return round;
+}
+
+Config leak_set(int distance, int window, bool erasure) {
+  Config config = set_of(distance, window, Basis::Both, 1);
+  config.erasure = erasure;
+  config.leak = true;
+  return config;
+}
+
+TileBits tiles_of(const Geometry& geometry, const std::vector<int>& indices) {
+  TileBits bits;
+  for (int index : indices) bits.set(geometry.tile_of_index(index));
+  return bits;
+}
+
+void test_leak_config() {
+  Config off = set_of(5, 10, Basis::Both, 1);
+  Config on = off;
+  on.leak = true;
+  CHECK(!off.same_format(on) && !off.same_set(on) && on.same_set(on), "LEAK is a format field");
+  Config large = leak_set(17, 34, true);
+  large.basis = Basis::X;
+  large.code_capacity = true;
+  Config streams = leak_set(9, 18, false);
+  streams.streams = 4;
+  CHECK(large.valid() && streams.valid(), "LEAK refused: %s %s", large.check().c_str(),
+        streams.check().c_str());
+
+  // A LEAK change waits for the end of every run, then frames with flags
+  Model model(off);
+  model.push_round(0, zero_round(5, false, false));
+  CHECK(model.write_config(on) == WriteResult::Accepted && model.format_pending() &&
+            !model.next_packet_config().leak,
+        "LEAK change pending as a format change");
+  CHECK(refuses([&] { model.push_round(0, leak_round(5, false, false)); }),
+        "flags refused while the old format frames");
+  model.push_round(0, zero_round(5, false, true));
+  CHECK(model.next_packet_config().leak, "the switch follows the final round");
+  model.push_round(0, leak_round(5, false, false));
+  CHECK(model.config().leak && model.newest()->number == 1, "LEAK epoch opened");
+  CHECK(refuses([&] { model.push_round(0, zero_round(5, false, false)); }),
+        "a round without flags refused under LEAK");
+  RoundInput short_flags = leak_round(5, false, false);
+  short_flags.leak_meas_z.pop_back();
+  CHECK(refuses([&] { model.push_round(0, short_flags); }), "short measure-qubit flags refused");
+  std::printf("leakage set: format field, no refusal, switch between runs, vector sizes\n");
+}
+
+void test_leak_held_flags() {
+  const int d = 3;
+  const Geometry geometry(d);
+  const int q11 = 4;
+  const int q00 = 0;
+  const int q22 = 8;
+
+  // A flag in round 1 erases rounds 1 and 2 in both bases, ORed with erasure
+  for (bool erasure : {false, true}) {
+    Model model(leak_set(d, 4, erasure));
+    model.force_stagger(0, 0);
+    WindowLog log;
+    log.attach(model);
+    for (int r = 0; r < 6; ++r) {
+      RoundInput round = leak_round(d, erasure, r == 5);
+      if (r == 1) round.leak_data[q11] = 1;
+      if (r == 2 && erasure) round.erasure[q00] = 1;
+      model.push_round(0, round);
+      if (r == 1) CHECK(model.held_leak(0).count() == 1 && model.held_leak(0)[q11], "held after 1");
+      if (r == 2) CHECK(model.held_leak(0).none(), "held after 2");
+    }
+    for (Basis basis : {Basis::X, Basis::Z}) {
+      const Captured* w = log.find(basis, 0);
+      CHECK(w && w->spec.erasures.size() == 4, "erasure %d: window of rounds 0-3 with an image",
+            erasure);
+      if (!w || w->spec.erasures.size() != 4) continue;
+      const DataBits flag = image_of(d, basis, {q11});
+      const DataBits both = image_of(d, basis, erasure ? std::vector<int>{q00, q11}
+                                                       : std::vector<int>{q11});
+      CHECK(w->spec.erasures[0].none() && w->spec.erasures[1] == flag &&
+                w->spec.erasures[2] == both && w->spec.erasures[3].none(),
+            "erasure %d basis %d: stored flags of rounds 0-3", erasure, static_cast<int>(basis));
+    }
+  }
+
+  // Held flags are zero after a final round, a dropped final packet and
+  // reset, and pass over a dropped round
+  struct Case {
+    const char* name;
+    int between;  // 0 final round, 1 overflow drop, 2 framing drop, 3 framing drop with final
+    bool carried;
+  };
+  const Case cases[] = {{"final round", 0, false},
+                        {"overflow drop", 1, true},
+                        {"framing drop", 2, true},
+                        {"dropped final packet", 3, false}};
+  for (const Case& c : cases) {
+    Model model(leak_set(d, 4, false));
+    model.force_stagger(0, 0);
+    WindowLog log;
+    log.attach(model);
+    RoundInput flagged = leak_round(d, false, c.between == 0);
+    flagged.leak_data[q22] = 1;
+    model.push_round(0, leak_round(d, false, false));
+    model.push_round(0, flagged);
+    if (c.between == 1) model.drop_round(0, DropCause::Overflow, false);
+    if (c.between >= 2) model.drop_round(0, DropCause::Framing, c.between == 3);
+    CHECK(model.held_leak(0).any() == c.carried, "%s: held flags", c.name);
+    for (int r = 0; r < 4; ++r) model.push_round(0, leak_round(d, false, r == 3));
+    const uint32_t next_run = c.carried ? 0 : 2;
+    const Captured* w = log.find(Basis::X, next_run);
+    const size_t layer = c.carried ? 2 : 0;
+    CHECK(w && w->spec.erasures.size() > layer &&
+              w->spec.erasures[layer] == (c.carried ? image_of(d, Basis::X, {q22}) : DataBits()),
+          "%s: the next accepted round %s the flag", c.name, c.carried ? "takes" : "does not take");
+  }
+  {
+    Model model(leak_set(d, 4, false));
+    RoundInput flagged = leak_round(d, false, false);
+    flagged.leak_data[q22] = 1;
+    model.push_round(0, flagged);
+    model.reset();
+    CHECK(model.held_leak(0).none() && model.leak_rounds() == 0, "reset clears held flags");
+  }
+  std::printf("held flags: two rounds, OR with erasure, final, drops, reset\n");
+}
+
+void test_leak_time_erasures() {
+  const int d = 5;
+  const Geometry geometry(d);
+
+  // X flag 5 and Z flag 7 in round 1, each in its own basis at the events'
+  // tile; flags on the newest layers of an open and a final window
+  for (bool code_capacity : {false, true}) {
+    Config config = leak_set(d, 4, false);
+    config.code_capacity = code_capacity;
+    Model model(config);
+    model.force_stagger(0, 0);
+    WindowLog log;
+    log.attach(model);
+    for (int r = 0; r < 6; ++r) {
+      RoundInput round = leak_round(d, false, r == 5);
+      if (r == 1) {
+        round.leak_meas_x[5] = 1;
+        round.leak_meas_z[7] = 1;
+      }
+      if (r == 3 || r == 4 || r == 5) round.leak_meas_x[0] = 1;
+      model.push_round(0, round);
+    }
+    const Captured* x = log.find(Basis::X, 0);
+    const Captured* z = log.find(Basis::Z, 0);
+    const Captured* last = log.find(Basis::X, 2);
+    CHECK(x && z && last && x->spec.time_erasures.size() == 4 &&
+              last->spec.time_erasures.size() == 4 && last->spec.final,
+          "code capacity %d: windows 0-3 and final 2-5 with time erasures", code_capacity);
+    if (!x || !z || !last || x->spec.time_erasures.size() != 4 ||
+        last->spec.time_erasures.size() != 4) {
+      continue;
+    }
+    if (code_capacity) {
+      bool none = true;
+      for (const Captured& w : log.windows) {
+        for (const TileBits& bits : w.spec.time_erasures) none = none && bits.none();
+      }
+      CHECK(none, "code capacity: no time erasure");
+      continue;
+    }
+    CHECK(x->spec.time_erasures[1] == tiles_of(geometry, {5}) &&
+              z->spec.time_erasures[1] == tiles_of(geometry, {7}),
+          "round 1: X flag 5 and Z flag 7 at the events' tiles, not rotated");
+    CHECK(x->spec.time_erasures[3] == tiles_of(geometry, {0}) && z->spec.time_erasures[3].none(),
+          "flag on the newest layer of an open window");
+    CHECK(last->spec.time_erasures[1] == tiles_of(geometry, {0}) &&
+              last->spec.time_erasures[2] == tiles_of(geometry, {0}) &&
+              last->spec.time_erasures[3].none(),
+          "final window: flag on its newest layer dropped");
+  }
+  std::printf("time erasures from measure-qubit flags: own basis, tile order, newest layers, "
+              "code capacity\n");
+}
+
+void test_leak_rounds_counter() {
+  const int d = 3;
+  Model model(leak_set(d, 4, true));
+  RoundInput data_flag = leak_round(d, true, false);
+  data_flag.leak_data[8] = 1;
+  RoundInput erased = leak_round(d, true, false);
+  erased.erasure[3] = 1;
+  RoundInput final_flag = leak_round(d, true, true);
+  final_flag.leak_meas_z[3] = 1;
+  model.push_round(0, leak_round(d, true, false));
+  model.push_round(0, data_flag);
+  model.push_round(0, erased);
+  model.drop_round(0, DropCause::Overflow, false);
+  model.push_round(0, final_flag);
+  CHECK(model.leak_rounds() == 2, "LEAK_ROUNDS %llu, expected 2",
+        static_cast<unsigned long long>(model.leak_rounds()));
+  Model off(set_of(d, 4, Basis::Both, 1));
+  off.push_round(0, zero_round(d, false, true));
+  CHECK(off.leak_rounds() == 0, "LEAK off counts nothing");
+  std::printf("LEAK_ROUNDS: data flag, measure flag on a final round, erasure alone, drops\n");
+}
+
+// Rounds of a run in a model with LEAK on, checked against the rule worked
+// out from the packets alone
+void test_leak_random() {
+  std::mt19937_64 rng(0x6c65616b);
+  int windows = 0;
+  int flagged_layers = 0;
+  for (int trial = 0; trial < 48; ++trial) {
+    const int d = 3 + 2 * static_cast<int>(rng() % 4);
+    Config config = leak_set(d, 2 + 2 * static_cast<int>(rng() % d), trial % 2 == 1);
+    config.code_capacity = trial % 6 == 5;
+    config.correlation = trial % 3 == 0;
+    config.weights[0] = {1 + static_cast<int>(rng() % 7), 2, 1 + static_cast<int>(rng() % 7), 3};
+    const Geometry geometry(d);
+    NoiseRates rates = NoiseRates::phenomenological(0.01, 0.01);
+    rates.erasure = config.erasure;
+    rates.erase = 0.02;
+    rates.leak = 0.03;
+    NoisyStream source(d, rates, 100 + trial);
+    Model model(config);
+    Config silent_config = config;
+    silent_config.leak = false;
+    Model silent(silent_config);
+    Model zero_flags(config);
+    WindowLog log;
+    log.attach(model);
+
+    // Expected stored flags and measure-qubit flags per round
+    std::vector<RoundInput> inputs;
+    std::vector<DataBits> stored;
+    std::vector<std::array<TileBits, 2>> measure;
+    uint64_t expected_count = 0;
+    DataBits held;
+    for (int run = 0; run < 3; ++run) {
+      const int rounds = 1 + static_cast<int>(rng() % (3 * d));
+      source.reset();
+      for (int r = 0; r < rounds; ++r) {
+        RoundInput round = source.round(r == rounds - 1);
+        DataBits flags = held;
+        DataBits data;
+        bool any = false;
+        for (int q = 0; q < d * d; ++q) {
+          data[q] = round.leak_data[q];
+          if (config.erasure && round.erasure[q]) flags.set(q);
+          any = any || round.leak_data[q];
+        }
+        flags |= data;
+        held = round.final ? DataBits() : data;
+        std::array<TileBits, 2> tiles;
+        for (size_t i = 0; i < round.x.size(); ++i) {
+          if (round.leak_meas_x[i]) tiles[0].set(geometry.tile_of_index(static_cast<int>(i)));
+          if (round.leak_meas_z[i]) tiles[1].set(geometry.tile_of_index(static_cast<int>(i)));
+          any = any || round.leak_meas_x[i] || round.leak_meas_z[i];
+        }
+        expected_count += any ? 1 : 0;
+        stored.push_back(flags);
+        measure.push_back(tiles);
+        inputs.push_back(round);
+        model.push_round(0, round);
+        RoundInput bare = round;
+        bare.leak_data.clear();
+        bare.leak_meas_x.clear();
+        bare.leak_meas_z.clear();
+        silent.push_round(0, bare);
+        RoundInput zeros = round;
+        std::fill(zeros.leak_data.begin(), zeros.leak_data.end(), 0);
+        std::fill(zeros.leak_meas_x.begin(), zeros.leak_meas_x.end(), 0);
+        std::fill(zeros.leak_meas_z.begin(), zeros.leak_meas_z.end(), 0);
+        zero_flags.push_round(0, zeros);
+      }
+    }
+    CHECK(model.leak_rounds() == expected_count, "trial %d: LEAK_ROUNDS %llu, expected %llu",
+          trial, static_cast<unsigned long long>(model.leak_rounds()),
+          static_cast<unsigned long long>(expected_count));
+
+    // Records: X masks per round for the marks; all-zero flags decode as LEAK off
+    std::map<uint32_t, std::vector<uint8_t>> x_masks;
+    Record rec;
+    Record other;
+    bool same = true;
+    while (model.pop_record(0, rec)) {
+      if (rec.basis == Basis::X) x_masks[rec.seq] = rec.mask;
+    }
+    while (silent.pop_record(0, rec)) {
+      same = same && zero_flags.pop_record(0, other) && other.mask == rec.mask &&
+             other.seq == rec.seq && other.basis == rec.basis;
+    }
+    CHECK(same && !zero_flags.pop_record(0, other),
+          "trial %d: all-zero flags under LEAK decode as LEAK off", trial);
+
+    for (const Captured& w : log.windows) {
+      const int b = w.basis == Basis::Z ? 1 : 0;
+      const bool marked = config.correlation && w.basis == Basis::Z;
+      CHECK(static_cast<int>(w.spec.erasures.size()) == w.spec.layers &&
+                static_cast<int>(w.spec.time_erasures.size()) == w.spec.layers,
+            "trial %d: images of every layer", trial);
+      if (static_cast<int>(w.spec.erasures.size()) != w.spec.layers ||
+          static_cast<int>(w.spec.time_erasures.size()) != w.spec.layers) {
+        continue;
+      }
+      for (int l = 0; l < w.spec.layers; ++l) {
+        const uint32_t seq = w.first_seq + static_cast<uint32_t>(l);
+        std::vector<uint8_t> qubits(d * d, 0);
+        for (int q = 0; q < d * d; ++q) qubits[q] = stored[seq][q];
+        if (marked && l < w.spec.commit_layers) {
+          const std::vector<uint8_t> marks = widen_marks(d, x_masks.at(seq));
+          for (int q = 0; q < d * d; ++q) qubits[q] |= marks[q];
+        }
+        DataBits image;
+        for (int q = 0; q < d * d; ++q) {
+          if (qubits[q]) image.set(geometry.array_position(w.basis, q / d, q % d));
+        }
+        const bool up_edge = !config.code_capacity && !(w.spec.final && l == w.spec.layers - 1);
+        const TileBits time = up_edge ? measure[seq][b] : TileBits();
+        CHECK(w.spec.erasures[l] == image && w.spec.time_erasures[l] == time,
+              "trial %d: basis %d round %u: images off the rule", trial, b, seq);
+        flagged_layers += time.any() ? 1 : 0;
+      }
+      ++windows;
+    }
+  }
+  std::printf("leakage random: 48 runs, %d windows against the rule, %d layers with time "
+              "erasures\n",
+              windows, flagged_layers);
+}
+
+// The example of the specification: data qubit (1, 1) and the X measure
+// qubit (2, 2) leak in round 1 of a four-round run at d = 3, W = 4
+void test_leak_example() {
+  const int d = 3;
+  const Geometry geometry(d);
+  const int q11 = 4;
+  const int x22 = 2;  // X bit of plaquette (2, 2), tile 16
+  auto run = [&](bool leak) {
+    Config config = set_of(d, 4, Basis::Both, 1);
+    config.leak = leak;
+    Model model(config);
+    model.force_stagger(0, 0);
+    WindowLog log;
+    log.attach(model);
+    std::vector<uint8_t> z_errors(d * d, 0);
+    std::vector<uint8_t> none(d * d, 0);
+    for (int r = 0; r < 4; ++r) {
+      if (r == 1) z_errors[q11] = 1;
+      RoundInput round = leak ? leak_round(d, false, r == 3) : zero_round(d, false, r == 3);
+      round.x = raw_syndrome(geometry, Basis::X, z_errors);
+      round.z = raw_syndrome(geometry, Basis::Z, none);
+      if (r == 1) {
+        round.x[x22] ^= 1;
+        if (leak) {
+          round.leak_data[q11] = 1;
+          round.leak_meas_x[x22] = 1;
+        }
+      }
+      model.push_round(0, round);
+    }
+    std::vector<std::vector<int>> x_masks(4);
+    Record rec;
+    while (model.pop_record(0, rec)) {
+      if (rec.basis != Basis::X) continue;
+      for (int q = 0; q < d * d; ++q) {
+        if (rec.mask[q]) x_masks[rec.seq].push_back(q);
+      }
+    }
+    const bool failed = model.observable(0, Basis::X) != (z_errors[0] ^ z_errors[3] ^ z_errors[6]);
+    return std::make_tuple(log, x_masks, failed);
+  };
+
+  const auto flagged = run(true);
+  const WindowLog& log = std::get<0>(flagged);
+  const Captured* x = log.find(Basis::X, 0);
+  const Captured* z = log.find(Basis::Z, 0);
+  CHECK(x && z && log.windows.size() == 2 && x->spec.final && x->spec.layers == 4,
+        "example: one final window of four layers per basis");
+  if (!x || !z) return;
+  TileBits events[4];
+  events[1].set(8);
+  events[2].set(16);
+  for (int l = 0; l < 4; ++l) {
+    CHECK(x->spec.defects[l] == events[l] && z->spec.defects[l].none(),
+          "example: events of layer %d", l);
+  }
+  CHECK(x->spec.erasures[1] == image_of(d, Basis::X, {q11}) &&
+            x->spec.erasures[2] == image_of(d, Basis::X, {q11}) &&
+            z->spec.erasures[1] == image_of(d, Basis::Z, {q11}) &&
+            z->spec.erasures[2] == image_of(d, Basis::Z, {q11}) && x->spec.erasures[3].none(),
+        "example: (1, 1) erased in rounds 1 and 2 of both bases");
+  CHECK(x->spec.time_erasures[1] == tiles_of(geometry, {x22}) && z->spec.time_erasures[1].none(),
+        "example: up edge of tile 16 in layer 1 of the X window");
+  const std::vector<PeelEdge> x_edges = {{2, 16, kPortDown}, {1, 16, kPortNW}};
+  CHECK(x->result.growth_steps == 0 && x->edges == x_edges && z->result.growth_steps == 0 &&
+            z->edges.empty(),
+        "example: X decode %d steps %zu edges, Z decode %d steps", x->result.growth_steps,
+        x->edges.size(), z->result.growth_steps);
+  const std::vector<std::vector<int>> masks = {{}, {q11}, {}, {}};
+  CHECK(std::get<1>(flagged) == masks && !std::get<2>(flagged),
+        "example: X record of round 1 flips (1, 1), no logical error");
+
+  // Without the flags the two events reach opposite boundaries
+  const auto unflagged = run(false);
+  const Captured* x_off = std::get<0>(unflagged).find(Basis::X, 0);
+  const std::vector<std::vector<int>> masks_off = {{}, {0}, {5}, {}};
+  CHECK(x_off && x_off->result.growth_steps == 2 && std::get<1>(unflagged) == masks_off &&
+            std::get<2>(unflagged),
+        "example without flags: %d steps, a logical Z", x_off ? x_off->result.growth_steps : -1);
+  std::printf("leakage example: d = 3, (1, 1) and X(2, 2) leak in round 1\n");
+}
+
 }  // namespace
 
 int main() {
@@ -2473,6 +2907,12 @@ int main() {
       {"correlation random", test_correlation_random},
       {"Pauli noise", test_pauli_noise},
       {"time erasures", test_time_erasures},
+      {"leakage set", test_leak_config},
+      {"held flags", test_leak_held_flags},
+      {"leakage time erasures", test_leak_time_erasures},
+      {"LEAK_ROUNDS", test_leak_rounds_counter},
+      {"leakage random", test_leak_random},
+      {"leakage example", test_leak_example},
   };
   for (const auto& test : tests) {
     try {
