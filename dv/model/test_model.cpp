@@ -2882,6 +2882,180 @@ void test_leak_example() {
   std::printf("leakage example: d = 3, (1, 1) and X(2, 2) leak in round 1\n");
 }
 
+// Pauli of a qubit from its X and Z error bits: 0 I, 1 X, 2 Y, 3 Z
+int pauli_of(const NoisyStream& source, int q) {
+  const bool x = source.x_errors()[q];
+  const bool z = source.z_errors()[q];
+  return x ? (z ? 2 : 1) : (z ? 3 : 0);
+}
+
+// Pauli that takes a qubit from one error state to the next
+int pauli_step(int before, int after) {
+  static const int bits[4][2] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};  // X, Z bits
+  const int x = bits[before][0] ^ bits[after][0];
+  const int z = bits[before][1] ^ bits[after][1];
+  return x ? (z ? 2 : 1) : (z ? 3 : 0);
+}
+
+void test_leak_noise() {
+  // The other draws stay as they are: outside the leaked qubits and flagged
+  // measurements, a stream with leakage sees exactly the flips of one without
+  int compared = 0;
+  for (int mode = 0; mode < 2; ++mode) {
+    const int d = 5;
+    const Geometry geometry(d);
+    NoiseRates rates = mode == 0 ? NoiseRates::phenomenological(0.05, 0.04)
+                                 : NoiseRates::depolarizing(0.06, 0.04);
+    rates.erasure = true;
+    rates.erase = 0.03;
+    NoiseRates leaky = rates;
+    leaky.leak = 0.1;
+    NoisyStream plain(d, rates, 11);
+    NoisyStream leaking(d, leaky, 11);
+    std::vector<int> before_plain(d * d, 0);
+    std::vector<int> before_leaking(d * d, 0);
+    std::vector<uint8_t> flagged_before(d * d, 0);
+    for (int r = 0; r < 40; ++r) {
+      const bool final = r % 8 == 7;
+      const RoundInput a = plain.round(final);
+      const RoundInput b = leaking.round(final);
+      CHECK(a.leak_data.empty() && a.leak_meas_x.empty() && a.leak_meas_z.empty(),
+            "no flag vectors without leakage");
+      CHECK(b.leak_data.size() == 25u && b.leak_meas_x.size() == 12u && b.leak_meas_z.size() == 12u,
+            "flag vectors sized in round %d", r);
+      CHECK(a.erasure == b.erasure, "mode %d round %d: erasures differ", mode, r);
+      for (int q = 0; q < d * d; ++q) {
+        const int after_plain = pauli_of(plain, q);
+        const int after_leaking = pauli_of(leaking, q);
+        if (!b.leak_data[q] && !flagged_before[q]) {
+          CHECK(pauli_step(before_plain[q], after_plain) ==
+                    pauli_step(before_leaking[q], after_leaking),
+                "mode %d round %d qubit %d: data flip differs", mode, r, q);
+          ++compared;
+        }
+        before_plain[q] = after_plain;
+        before_leaking[q] = after_leaking;
+        flagged_before[q] = final ? 0 : b.leak_data[q];
+      }
+      for (int b_index = 0; b_index < 2; ++b_index) {
+        const Basis basis = b_index == 0 ? Basis::X : Basis::Z;
+        const std::vector<uint8_t>& errors_a = b_index == 0 ? plain.z_errors() : plain.x_errors();
+        const std::vector<uint8_t>& errors_b =
+            b_index == 0 ? leaking.z_errors() : leaking.x_errors();
+        const std::vector<uint8_t> clean_a = raw_syndrome(geometry, basis, errors_a);
+        const std::vector<uint8_t> clean_b = raw_syndrome(geometry, basis, errors_b);
+        const std::vector<uint8_t>& out_a = b_index == 0 ? a.x : a.z;
+        const std::vector<uint8_t>& out_b = b_index == 0 ? b.x : b.z;
+        const std::vector<uint8_t>& flags = b_index == 0 ? b.leak_meas_x : b.leak_meas_z;
+        for (size_t i = 0; i < out_a.size(); ++i) {
+          if (flags[i]) continue;
+          CHECK((out_a[i] ^ clean_a[i]) == (out_b[i] ^ clean_b[i]),
+                "mode %d round %d: measurement flip %zu differs", mode, r, i);
+          ++compared;
+        }
+      }
+      if (final) {
+        plain.reset();
+        leaking.reset();
+        std::fill(before_plain.begin(), before_plain.end(), 0);
+        std::fill(before_leaking.begin(), before_leaking.end(), 0);
+      }
+    }
+  }
+
+  // Leakage alone: flag rates, the two random Paulis, random flagged outcomes
+  {
+    const int d = 9;
+    const Geometry geometry(d);
+    NoiseRates rates;
+    rates.leak = 0.05;
+    NoisyStream source(d, rates, 21);
+    long data_flags = 0;
+    long measure_flags = 0;
+    long wrong_flagged = 0;
+    long stray = 0;
+    std::array<long, 4> first{};
+    std::array<long, 4> second{};
+    std::vector<int> before(d * d, 0);
+    std::vector<uint8_t> flagged_before(d * d, 0);
+    const int rounds = 4000;
+    for (int r = 0; r < rounds; ++r) {
+      const RoundInput round = source.round(false);
+      for (int q = 0; q < d * d; ++q) {
+        const int after = pauli_of(source, q);
+        const int step = pauli_step(before[q], after);
+        if (round.leak_data[q] && !flagged_before[q]) ++first[step];
+        if (!round.leak_data[q] && flagged_before[q]) ++second[step];
+        if (!round.leak_data[q] && !flagged_before[q]) stray += step != 0;
+        data_flags += round.leak_data[q];
+        before[q] = after;
+        flagged_before[q] = round.leak_data[q];
+      }
+      for (int b = 0; b < 2; ++b) {
+        const Basis basis = b == 0 ? Basis::X : Basis::Z;
+        const std::vector<uint8_t> clean =
+            raw_syndrome(geometry, basis, b == 0 ? source.z_errors() : source.x_errors());
+        const std::vector<uint8_t>& out = b == 0 ? round.x : round.z;
+        const std::vector<uint8_t>& flags = b == 0 ? round.leak_meas_x : round.leak_meas_z;
+        for (size_t i = 0; i < out.size(); ++i) {
+          measure_flags += flags[i];
+          if (flags[i]) wrong_flagged += out[i] != clean[i];
+          if (!flags[i]) stray += out[i] != clean[i];
+        }
+      }
+    }
+    const double data_rate = static_cast<double>(data_flags) / (rounds * d * d);
+    const double measure_rate = static_cast<double>(measure_flags) / (rounds * (d * d - 1));
+    CHECK(std::fabs(data_rate - 0.05) < 0.003 && std::fabs(measure_rate - 0.05) < 0.003,
+          "flag rates %.4f and %.4f, expected 0.05", data_rate, measure_rate);
+    CHECK(stray == 0, "%ld flips outside leaked qubits and flagged outcomes", stray);
+    const double wrong = static_cast<double>(wrong_flagged) / measure_flags;
+    CHECK(std::fabs(wrong - 0.5) < 0.02, "flagged outcomes wrong %.3f of the time", wrong);
+    for (int pauli = 0; pauli < 4; ++pauli) {
+      const double a = static_cast<double>(first[pauli]) / (first[0] + first[1] + first[2] + first[3]);
+      const double b =
+          static_cast<double>(second[pauli]) / (second[0] + second[1] + second[2] + second[3]);
+      CHECK(std::fabs(a - 0.25) < 0.02 && std::fabs(b - 0.25) < 0.02,
+            "Pauli %d: %.3f when leaking, %.3f in the next round", pauli, a, b);
+    }
+  }
+
+  // The final round: no new flag, the second Pauli still applies
+  {
+    const int d = 5;
+    const Geometry geometry(d);
+    NoiseRates rates;
+    rates.leak = 1.0;
+    NoisyStream source(d, rates, 31);
+    const RoundInput noisy = source.round(false);
+    CHECK(noisy.leak_data == std::vector<uint8_t>(25, 1) &&
+              noisy.leak_meas_x == std::vector<uint8_t>(12, 1),
+          "p_L = 1 flags every qubit");
+    std::vector<int> before(25);
+    for (int q = 0; q < 25; ++q) before[q] = pauli_of(source, q);
+    const RoundInput last = source.round(true);
+    int changed = 0;
+    for (int q = 0; q < 25; ++q) changed += pauli_of(source, q) != before[q];
+    CHECK(last.leak_data == std::vector<uint8_t>(25, 0) &&
+              last.leak_meas_x == std::vector<uint8_t>(12, 0) &&
+              last.leak_meas_z == std::vector<uint8_t>(12, 0),
+          "the final round flags nothing");
+    CHECK(changed > 10 && changed < 25, "%d of 25 qubits take their second Pauli", changed);
+    CHECK(last.x == raw_syndrome(geometry, Basis::X, source.z_errors()) &&
+              last.z == raw_syndrome(geometry, Basis::Z, source.x_errors()),
+          "the final round is measured without error");
+    source.round(false);
+    source.reset();
+    source.round(true);
+    bool clean = true;
+    for (int q = 0; q < 25; ++q) clean = clean && pauli_of(source, q) == 0;
+    CHECK(clean, "reset forgets the qubits still to return");
+  }
+  std::printf("leakage noise: %d draws the same as without leakage, flag rates, Paulis, final "
+              "round\n",
+              compared);
+}
+
 }  // namespace
 
 int main() {
@@ -2913,6 +3087,7 @@ int main() {
       {"LEAK_ROUNDS", test_leak_rounds_counter},
       {"leakage random", test_leak_random},
       {"leakage example", test_leak_example},
+      {"leakage noise", test_leak_noise},
   };
   for (const auto& test : tests) {
     try {
