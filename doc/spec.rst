@@ -582,6 +582,59 @@ qubits through its gates. Software that wants those edges erased sets the
 data-qubit flags itself. The last round of a run is taken as a perfect
 measurement, which is why a measure-qubit flag there is ignored.
 
+A leaked qubit at distance 3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take distance 3 with every weight 2, ``W = 4``, LEAK on and a run of four
+rounds (0 to 3, round 3 final), which the stream decodes as one final window
+of four layers that commits them all. In round 1 data qubit (1, 1) leaks and
+comes back with a Z error, and the measure qubit of the X stabilizer (2, 2)
+leaks and reports a wrong outcome. Both carry a flag in round 1 (data flag
+4 and X measure flag 2 of the packet), and there is no other error.
+
+Qubit (1, 1) belongs to the X stabilizers (1, 1) and (2, 2) in tiles 8 and
+16. Its Z error fires both from round 1 on, and the wrong outcome of (2, 2)
+hides its own change until round 2, so the X window has two events: tile 8
+in layer 1 and tile 16 in layer 2. The Z window has none. The flags erase
+the following edges:
+
+.. csv-table::
+   :header: Flag, Basis, Layers, Erased edge
+
+   "data qubit (1, 1)", X, "1, 2", "tile 8 port SE to tile 16 port NW"
+   "data qubit (1, 1)", Z, "1, 2", "tile 8 port SE to tile 16 port NW (array position (1, 1), between the Z stabilizers (1, 2) and (2, 1))"
+   "X measure qubit (2, 2)", X, 1, "up edge of tile 16, to layer 2"
+
+The data flag erases layer 2 as well because the stream holds the flags of
+round 1 for its next accepted round. At LOAD the erased edges join tile 8 of
+layer 1, tile 16 of layers 1 and 2 and tile 8 of layer 2 into one cluster
+with both events, so the first MERGE finds it even and PEEL follows with no
+growth step. The engine starts at tile 8 of layer 1, the root, lists tile 16
+of layer 1 over the edge of (1, 1), tile 16 of layer 2 over the erased time
+edge and then tile 8 of layer 2. The reverse pass emits the down edge of
+tile 16 in layer 2, which is the measurement error and lies inside the
+commit region, and then port NW of tile 16 in layer 1. The X record of
+round 1 flips (1, 1), which corrects the Z error exactly. In the Z window
+the erased edges join tiles that hold no event, so nothing is peeled.
+
+With LEAK off the same errors give the same two events, each one edge from
+its nearest boundary (tile 8 from the left, tile 16 from the right) and two
+edges from the other event. Both grow twice, when their boundary edges
+become full, and the peel hands each event its own boundary edge. The X
+records flip (0, 0) in round 1 and (1, 2) in round 2, and with the error on
+(1, 1) the three Z flips join the left boundary to the right, a logical Z.
+
+.. csv-table::
+   :header: X decode, Erased edges, Growth steps, X record flips, Logical Z error
+
+   "LEAK on (the rule)", "(1, 1) in layers 1 and 2, up edge of tile 16 in layer 1", 0, "round 1: (1, 1)", no
+   "LEAK off", none, 2, "round 1: (0, 0), round 2: (1, 2)", yes
+
+The flag of the measure qubit erases no edge of the four data qubits it
+touches, because the decoder does not infer gate errors from a leaked
+measure qubit. Had it disturbed one of them, only a data-qubit flag set by
+software would erase that edge.
+
 Windows
 -------
 
