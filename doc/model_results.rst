@@ -10,8 +10,8 @@ layout (root, growth count, full bits, defect, parity, busy), so the array
 testbench can compare it word for word. On top of the window decoder it
 models ingest (detection events, references, dropped rounds and end marks),
 windows and the stagger, the commit rule with the write-back of crossing
-time edges, the frames, the observables and the configuration epochs, whose
-sets carry the eight edge weights.
+time edges, the frames, the observables, the configuration epochs, whose
+sets carry the eight edge weights, and the leakage flags.
 
 Every window is decoded with its basis and the four class weights of that
 basis, taken from the epoch of its first round. We give each spatial edge
@@ -256,6 +256,109 @@ can instead draw the same shots itself with the sampler
 ``kuf_model_run corr --distance 5 --shots N --data-ppm 15000
 --measurement-ppm 10000 --target 0 --min-failures 0``, which counts exactly
 the first ``N`` shots.
+
+Leakage flags
+-------------
+
+A window's time erasures are one bit per tile and layer. At LOAD a set bit
+erases the vertex's up edge, the time edge to the next layer or the open
+time boundary of the newest layer of an open window, so the up full bit is
+set and the vertex starts busy. The edge rule counts an erased up edge as
+full at any time weight, from both of its ends. A bit where the up port is
+off (the newest layer of a final window, or code capacity) has no edge to
+erase and is dropped.
+
+With LEAK on, each stream holds the data-qubit flags of its last accepted
+round. They are cleared with the reference (after a final round, after a
+dropped packet with the final mark, and at reset), and a dropped round
+leaves them alone. A buffered round stores its erasure flags (with erasure
+on) ORed with its own data-qubit flags and the held ones, and its
+measure-qubit flags in tile order, the order of the events. The window
+decode places the stored flags through the basis rotation whenever erasure
+or LEAK is on, with the correlation marks ORed on top in the Z decode, and
+takes the basis's measure-qubit flags as they are for the time erasures. A
+layer's time erasures are zero in code-capacity mode and on the newest
+layer of a final window. ``Model::leak_rounds()`` counts the buffered rounds
+that carry any leakage flag. Like the other counts of the model it runs
+from reset, and a testbench takes its value at CLR_COUNTERS as the base.
+
+``make test-model`` checks the rule as follows.
+
+.. csv-table::
+   :header: Test, What it checks
+
+   time erasures, "an erased time edge joins two layers at LOAD at time weight 1 and 7 where growth needs 1 and 2 steps without it, a flag on the newest layer of an open window roots the cluster at the boundary and its crossing edge is written back, flags on a final newest layer and in code capacity change nothing, bad sizes refused; 384 random windows with random weights and flags, with the up bits after LOAD against the flags"
+   leakage set, "LEAK is in the format and the set, never refused, switches between runs, and the flag vectors must match it"
+   held flags, "a flag erases its round and the next in both bases, ORed with erasure; cleared by a final round, a dropped final packet and reset, kept over overflow and framing drops"
+   leakage time erasures, "X and Z measure flags at the events' tiles in their own basis only, on the newest layer of an open window, dropped on the newest layer of a final window and in code capacity"
+   LEAK_ROUNDS, "a data flag and a measure flag on a final round count, erasure flags alone and drops do not, LEAK off counts nothing"
+   leakage random, "48 runs at d = 3 to 9 with the leakage sampler, erasure, correlation and code capacity mixed: every window's images against the rule worked out from the packets, LEAK_ROUNDS, and all-zero flags decode as LEAK off"
+   leakage example, "the example of the specification (section Leakage flags, a leaked qubit at distance 3) with and without flags"
+   leakage noise, "with leakage the sampler's other draws are those without it, flag rates, both random Paulis uniform, flagged outcomes wrong half the time, a perfect final round"
+
+The sampler takes ``NoiseRates::leak`` (``p_L``). A data qubit leaks in a
+noisy round with probability ``p_L``, is flagged in that round and takes a
+uniformly random Pauli (I, X, Y or Z) in it and another in the next round. A
+measure qubit leaks with probability ``p_L``, is flagged, and its outcome is
+a fair coin. The final round draws no leakage, but a data qubit that leaked
+in the round before still takes its second Pauli there. All leakage comes
+from a second generator seeded from the stream's seed, so every other draw
+is the same with and without it. ``make accuracy`` gave the figures above
+again (32 and 38 failures at distance 5, 1 and 3 at distance 9). The
+weighted and correlated runs were compared with a binary built before the
+sampler changed (commit 53f698c) on their first shots only (20,000 at distance 5 for the weighted
+run, 5,000 depolarizing and 3,000 independent at distance 5 for the
+correlated one), and their output was the same line for line but for the
+times.
+
+Accuracy with leakage
+~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy-leak`` decodes every shot twice, with LEAK off and on.
+Shots are built as in ``make accuracy`` (``d`` noisy rounds and a perfect
+final round, ``W = 2d``, basis "both", every weight 2, phenomenological
+errors of 0.5% on data and measurements), with leakage of ``p_L = 0.5%`` on
+data and measure qubits on top. The LEAK off decode takes the same rounds
+with the flag sections dropped, so both decodes see the same physical
+errors. A shot fails when either observable is wrong. Shots come in blocks
+of 500 seeded as in the weighted run (seed 1), and each distance runs until
+the decode with LEAK on, the one with fewer failures, reaches 100. The
+intervals are 95% Wilson score intervals. The run below is from commit
+dc5bea4 with three threads (``MODEL_THREADS=3``), and the model and sampler
+are unchanged since.
+
+.. csv-table::
+   :header: Distance, Shots, LEAK, X fails, Z fails, Failures, Shot failure rate, 95% interval
+
+   5, "36,000", off, 123, 130, 252, 7.00e-3, 6.19e-3 to 7.92e-3
+   5, "36,000", on, 52, 48, 100, 2.78e-3, 2.29e-3 to 3.38e-3
+   9, "1,153,000", off, 568, 647, "1,215", 1.05e-3, 9.96e-4 to 1.12e-3
+   9, "1,153,000", on, 53, 47, 100, 8.67e-5, 7.13e-5 to 1.06e-4
+
+With the flags used the rate is below the rate without them at both
+distances with the intervals apart, by a factor of 2.5 at distance 5 and 12
+at distance 9, and with the flags the distance-9 rate is below the
+distance-5 rate with the intervals apart, so the targets are met. On the
+same shots 173 failed only with LEAK off and 21 only with LEAK on at
+distance 5, and 1,147 and 32 at distance 9. Distance 5 took 4 seconds and
+distance 9 about 7 minutes.
+
+``make accuracy-leak-export`` writes the first shots of the distance-5 run
+(200 by default, ``LEAK_EXPORT_SHOTS``) to ``leak_shots_d5.txt`` in the
+model's build folder, for the harness to send through the block. Each shot
+is a ``shot N`` line, then one line per round, the last one final:
+
+``round X Z DATA MX MZ``
+
+with the raw X and Z stabilizers, the data-qubit flags and the X and Z
+measure-qubit flags, each a string of 0 and 1 in packet order. A ``failed
+OFF ON`` line closes the shot with the model's failures with LEAK off and
+on (bit 0 the X basis, bit 1 the Z basis). Lines starting with ``#`` are
+comments. A testbench can instead draw the same shots with the sampler
+(``NoiseRates::phenomenological(0.005, 0.005)`` with ``leak = 0.005``, one
+stream per block seeded by ``block_seed``) and compare its failure counts
+with ``kuf_model_run leak --distance 5 --shots N --target 0 --min-failures
+0``, which counts exactly the first ``N`` shots.
 
 Decode-cost estimate
 --------------------
