@@ -67,7 +67,15 @@ module kuf_wm_checker #(
     input wire                            marks_ready,
     input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_row_flags,
     input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_layer_marks,
-    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_mark_flags
+    input wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] loader_mark_flags,
+    input wire [`KUF_SIZE_BUF_ADDR_W(MAX_WINDOW)-1:0] br_addr,
+    input wire                            cfg_final,
+    input wire                            cfg_time_edges,
+    input wire [        `KUF_LAYER_W-1:0] loader_layer,
+    input wire [`KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_time_erasure,
+    input wire [`KUF_SIZE_TILES(MAX_DISTANCE)-1:0] loader_time_hold,
+    input wire                            window_erasure,
+    input wire                            window_leak
 );
 
   localparam STREAMS = `KUF_STREAMS;
@@ -508,6 +516,94 @@ module kuf_wm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       mark_answer && (loader_row_flags & loader_mark_flags) != '0);
 
+  // Leakage flags on the load path. The sequencer's own copies of the
+  // window's settings hold from LOAD to the last beat.
+  localparam TILES = `KUF_SIZE_TILES(MAX_DISTANCE);
+  localparam LARGE_BUILD = (MAX_DISTANCE > `KUF_SMALL_DIST_MAX);
+  localparam READS_W = 8;
+
+  wire large_window = LARGE_BUILD && (cfg_distance > `KUF_SMALL_DIST_MAX);
+  wire read_taken = br_valid && br_ready;
+  wire newest_layer = (loader_layer == cfg_layers - 1'b1);
+  wire [1:0] rows_per_layer = !large_window ? 2'd1 :
+                              (2'd1 + {1'b0, window_erasure || window_leak} + {1'b0, window_leak});
+
+  logic [READS_W-1:0] reads;
+  logic [READS_W-1:0] reads_next;
+  logic [1:0] layer_row;
+  logic [1:0] layer_row_next;
+  logic [1:0] row_expected;
+
+  assign reads_next = (load_cmd ? '0 : reads) + READS_W'(read_taken);
+
+  always_comb begin
+    layer_row_next = load_cmd ? 2'd0 : layer_row;
+    case (layer_row_next)
+      2'd0: row_expected = cfg_basis ? `KUF_LARGE_ROW_Z : `KUF_LARGE_ROW_X;
+      2'd1: row_expected = (window_erasure || window_leak) ? `KUF_LARGE_ROW_E0 : `KUF_LARGE_ROW_M;
+      default: row_expected = `KUF_LARGE_ROW_M;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads <= '0;
+      layer_row <= 2'd0;
+    end else begin
+      reads <= reads_next;
+      if (read_taken) begin
+        layer_row <= (layer_row_next + 1'b1 == rows_per_layer) ? 2'd0 : layer_row_next + 1'b1;
+      end else if (load_cmd) begin
+        layer_row <= 2'd0;
+      end
+    end
+  end
+
+  time_erasure_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loader_valid && (!window_leak || !cfg_time_edges || (cfg_final && newest_layer))
+      |-> load_time_erasure == '0);
+
+  time_erasure_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !loader_valid |-> $stable(load_time_erasure));
+
+  rows_of_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken && large_window |-> br_addr[1:0] == row_expected);
+
+  rows_of_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loader_last |-> reads == {2'b00, cfg_layers} * {6'd0, rows_per_layer});
+
+  c_time_erasure :
+  cover property (@(posedge clk) disable iff (!rst_n) loader_valid && load_time_erasure != '0);
+
+  c_time_erasure_open_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      loader_valid && !cfg_final && newest_layer && load_time_erasure != '0);
+
+  c_final_layer_flags_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      loader_valid && cfg_final && newest_layer && window_leak && cfg_time_edges &&
+      $past(loader_time_hold) != '0);
+
+  c_codecap_flags_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      loader_valid && window_leak && !cfg_time_edges && $past(loader_time_hold) != '0);
+
+  c_measure_row_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_taken && large_window && br_addr[1:0] == `KUF_LARGE_ROW_M);
+
+  generate
+    if (TILES > `KUF_LARGE_MZ_SPLIT) begin : g_tail
+      c_z_tail_flag :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          loader_valid && cfg_basis && load_time_erasure[TILES-1:`KUF_LARGE_MZ_SPLIT] != '0);
+    end
+  endgenerate
+
 endmodule
 
 bind kuf_window_manager kuf_wm_checker #(
@@ -575,5 +671,13 @@ bind kuf_window_manager kuf_wm_checker #(
     .marks_ready       (marks_ready),
     .loader_row_flags  (u_loader.row_flags),
     .loader_layer_marks(u_loader.layer_marks),
-    .loader_mark_flags (u_loader.mark_flags)
+    .loader_mark_flags (u_loader.mark_flags),
+    .br_addr           (br_addr),
+    .cfg_final         (cfg_final),
+    .cfg_time_edges    (cfg_time_edges),
+    .loader_layer      (loader_layer),
+    .load_time_erasure (load_time_erasure),
+    .loader_time_hold  (u_loader.time_hold_reg),
+    .window_erasure    (u_sequencer.erasure_reg),
+    .window_leak       (u_sequencer.leak_reg)
 );

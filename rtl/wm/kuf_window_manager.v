@@ -52,6 +52,7 @@ module kuf_window_manager #(
     input  wire [      `KUF_BASIS_W-1:0] epoch_basis,
     input  wire                          epoch_codecap,
     input  wire                          epoch_erasure,
+    input  wire                          epoch_leak,
     input  wire                          epoch_logical,
     input  wire                          epoch_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
@@ -118,6 +119,7 @@ module kuf_window_manager #(
     output wire [                     `KUF_LAYER_W-1:0] load_layer,
     output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_defect,
     output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] load_erasure,
+    output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_time_erasure,
     output wire                                         acc_valid,
     output wire [                    `KUF_ACC_OP_W-1:0] acc_op,
     output wire [                     `KUF_LAYER_W-1:0] acc_layer,
@@ -142,6 +144,7 @@ module kuf_window_manager #(
   wire [                      `KUF_BASIS_W-1:0] job_basis;
   wire                                          job_codecap;
   wire                                          job_erasure;
+  wire                                          job_leak;
   wire                                          job_logical;
   wire                                          job_corr;
   wire [                `KUF_ALL_WEIGHTS_W-1:0] job_weights;
@@ -160,6 +163,9 @@ module kuf_window_manager #(
   wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot;
   wire [                      `KUF_BASIS_W-1:0] loader_basis;
   wire                                          loader_erasure;
+  wire                                          loader_leak;
+  wire                                          loader_codecap;
+  wire                                          loader_final;
   wire                                          loader_marks;
   wire                                          loader_last;
   wire                                          loader_valid;
@@ -194,6 +200,7 @@ module kuf_window_manager #(
       .epoch_basis        (epoch_basis),
       .epoch_codecap      (epoch_codecap),
       .epoch_erasure      (epoch_erasure),
+      .epoch_leak         (epoch_leak),
       .epoch_logical      (epoch_logical),
       .epoch_corr         (epoch_corr),
       .epoch_weights      (epoch_weights),
@@ -228,6 +235,7 @@ module kuf_window_manager #(
       .job_basis          (job_basis),
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
+      .job_leak           (job_leak),
       .job_logical        (job_logical),
       .job_corr           (job_corr),
       .job_weights        (job_weights),
@@ -256,6 +264,7 @@ module kuf_window_manager #(
       .job_basis          (job_basis),
       .job_codecap        (job_codecap),
       .job_erasure        (job_erasure),
+      .job_leak           (job_leak),
       .job_logical        (job_logical),
       .job_corr           (job_corr),
       .job_weights        (job_weights),
@@ -272,6 +281,9 @@ module kuf_window_manager #(
       .loader_first_slot  (loader_first_slot),
       .loader_basis       (loader_basis),
       .loader_erasure     (loader_erasure),
+      .loader_leak        (loader_leak),
+      .loader_codecap     (loader_codecap),
+      .loader_final       (loader_final),
       .loader_marks       (loader_marks),
       .loader_last        (loader_last),
       .marks_ready        (marks_ready),
@@ -316,30 +328,34 @@ module kuf_window_manager #(
       .MAX_DISTANCE(MAX_DISTANCE),
       .MAX_WINDOW  (MAX_WINDOW)
   ) u_loader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (loader_start),
-      .stream        (loader_stream),
-      .first_slot    (loader_first_slot),
-      .layers        (cfg_layers),
-      .distance      (cfg_distance),
-      .basis         (loader_basis),
-      .erasure       (loader_erasure),
-      .marks         (loader_marks),
-      .br_valid      (br_valid),
-      .br_addr       (br_addr),
-      .br_ready      (br_ready),
-      .br_rdata_valid(br_rdata_valid),
-      .br_rdata      (br_rdata),
-      .mark_rd_valid (mark_rd_valid),
-      .mark_rd_layer (mark_rd_layer),
-      .mark_rd_last  (mark_rd_last),
-      .mark_rd_data  (mark_rd_data),
-      .load_valid    (loader_valid),
-      .load_layer    (loader_layer),
-      .load_defect   (load_defect),
-      .load_erasure  (load_erasure),
-      .load_last     (loader_last)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (loader_start),
+      .stream           (loader_stream),
+      .first_slot       (loader_first_slot),
+      .layers           (cfg_layers),
+      .distance         (cfg_distance),
+      .basis            (loader_basis),
+      .erasure          (loader_erasure),
+      .leak             (loader_leak),
+      .codecap          (loader_codecap),
+      .final_window     (loader_final),
+      .marks            (loader_marks),
+      .br_valid         (br_valid),
+      .br_addr          (br_addr),
+      .br_ready         (br_ready),
+      .br_rdata_valid   (br_rdata_valid),
+      .br_rdata         (br_rdata),
+      .mark_rd_valid    (mark_rd_valid),
+      .mark_rd_layer    (mark_rd_layer),
+      .mark_rd_last     (mark_rd_last),
+      .mark_rd_data     (mark_rd_data),
+      .load_valid       (loader_valid),
+      .load_layer       (loader_layer),
+      .load_defect      (load_defect),
+      .load_erasure     (load_erasure),
+      .load_time_erasure(load_time_erasure),
+      .load_last        (loader_last)
   );
 
   kuf_wm_tokens #(
@@ -364,8 +380,8 @@ module kuf_window_manager #(
   assign acc_tile = peel_mode ? peel_acc_tile : toggle_tile;
 
   // Load bus. Contact beats come only in PEEL, when the loader is idle. The
-  // tiles ignore the defect and erasure fields of a contact beat, so those
-  // keep the loader's last beat.
+  // tiles ignore the defect and erasure fields of a contact beat, time
+  // erasure included, so those keep the loader's last beat.
   assign load_valid = loader_valid || peel_contact_valid;
   assign load_layer = peel_contact_valid ? peel_contact_layer : loader_layer;
 

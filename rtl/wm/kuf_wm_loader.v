@@ -1,15 +1,15 @@
 // Window loader
 //
 // We read a window's rows from the syndrome buffer in layer order and turn
-// each round into one load beat: the detection events in tile order and the
-// erasure image of the basis in array data positions. A small code needs one
-// row per layer. A large code needs its basis row, plus the erasure row with
-// erasure on. At distance 17 the flags past position 255 ride above the events
-// of the basis row, so no layer takes more than two reads. Beats leave two
-// cycles after the last row arrives. For the Z basis of a correlated window we
-// also read the X window's mask row of each layer from the commit unit, with
-// the layer's last buffer row, and OR it into the erasure flags before the
-// rotation once its boundary pairs are widened.
+// each round into one load beat: the detection events and the time-erasure
+// bits in tile order, and the erasure image of the basis in array data
+// positions. A small code needs one row per layer. A large code needs its
+// basis row, then the flag row when erasure or LEAK is on, then row 3 with the
+// measure-qubit flags when LEAK is on. Beats leave two cycles after the last
+// row arrives. For the Z basis of a correlated window we also read the X
+// window's mask row of each layer from the commit unit, with the layer's last
+// buffer row, and OR it into the erasure flags before the rotation once its
+// boundary pairs are widened.
 
 `include "kuf_defs.vh"
 
@@ -27,6 +27,9 @@ module kuf_wm_loader #(
     input wire [                       `KUF_DIST_W-1:0] distance,
     input wire [                      `KUF_BASIS_W-1:0] basis,
     input wire                                          erasure,
+    input wire                                          leak,
+    input wire                                          codecap,
+    input wire                                          final_window,
     input wire                                          marks,
 
     output wire                                        br_valid,
@@ -44,6 +47,7 @@ module kuf_wm_loader #(
     output wire [                     `KUF_LAYER_W-1:0] load_layer,
     output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_defect,
     output wire [`KUF_SIZE_DATA_BITS(MAX_DISTANCE)-1:0] load_erasure,
+    output wire [    `KUF_SIZE_TILES(MAX_DISTANCE)-1:0] load_time_erasure,
     output wire                                         load_last
 );
 
@@ -61,19 +65,27 @@ module kuf_wm_loader #(
   localparam SPILL = (DATA_BITS > `KUF_BUF_DATA_W);
   localparam SPILL_W = SPILL ? DATA_BITS - `KUF_BUF_DATA_W : 1;
   localparam ROW_DATA_W = SPILL ? `KUF_BUF_DATA_W : DATA_BITS;
-  localparam ROW_BASIS = 1'b0;
-  localparam ROW_ERASURE = 1'b1;
+  localparam MZ_HEAD = (TILES < `KUF_LARGE_MZ_SPLIT) ? TILES : `KUF_LARGE_MZ_SPLIT;
+
+  // Rows of a large-code layer, in read order
+  localparam ROW_W = 2;
+  localparam ROW_BASIS = 2'd0;
+  localparam ROW_ERASURE = 2'd1;
+  localparam ROW_MEASURE = 2'd2;
 
   // Request side
   reg                         req_active_reg;
   reg     [      LAYER_W-1:0] req_layer_reg;
   reg     [       SLOT_W-1:0] req_slot_reg;
-  reg                         req_row_reg;
+  reg     [        ROW_W-1:0] req_row_reg;
   reg     [`KUF_STREAM_W-1:0] stream_reg;
   reg     [      LAYER_W-1:0] layers_reg;
   reg     [  `KUF_DIST_W-1:0] distance_reg;
   reg                         basis_z_reg;
-  reg                         erasure_reg;
+  reg                         flags_reg;
+  reg                         leak_reg;
+  reg                         time_on_reg;
+  reg                         final_reg;
   reg                         marks_on_reg;
   reg                         large_reg;
   wire                        request_taken;
@@ -82,7 +94,7 @@ module kuf_wm_loader #(
   wire    [    DATA_BITS-1:0] basis_spill;
 
   // Response side
-  reg                         tag_row_reg;
+  reg     [        ROW_W-1:0] tag_row_reg;
   reg                         tag_last_reg;
   reg     [      LAYER_W-1:0] tag_layer_reg;
   reg     [        TILES-1:0] defect_hold_reg;
@@ -90,6 +102,10 @@ module kuf_wm_loader #(
   reg                         hold_valid_reg;
   reg     [      LAYER_W-1:0] hold_layer_reg;
   reg     [        TILES-1:0] small_defect;
+  reg     [        TILES-1:0] small_time;
+  reg     [        TILES-1:0] row_time;
+  reg     [        TILES-1:0] time_hold_reg;
+  wire                        time_layer;
   reg     [    DATA_BITS-1:0] small_physical;
   wire    [    DATA_BITS-1:0] erasure_row;
   reg     [    DATA_BITS-1:0] row_flags;
@@ -102,6 +118,7 @@ module kuf_wm_loader #(
   reg     [      LAYER_W-1:0] beat_layer_reg;
   reg     [        TILES-1:0] beat_defect_reg;
   reg     [    DATA_BITS-1:0] beat_erasure_reg;
+  reg     [        TILES-1:0] beat_time_reg;
   reg     [    DATA_BITS-1:0] image;
 
   integer                     r;
@@ -111,10 +128,13 @@ module kuf_wm_loader #(
   integer                     d;
   integer                     i;
   integer                     j;
+  integer                     t;
 
   // Request sequence
   assign request_taken = req_active_reg && br_ready;
-  assign row_last = !large_reg || !erasure_reg || (req_row_reg == ROW_ERASURE);
+  assign row_last = !large_reg ||
+                    (leak_reg ? (req_row_reg == ROW_MEASURE) :
+                                (!flags_reg || (req_row_reg == ROW_ERASURE)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,7 +154,10 @@ module kuf_wm_loader #(
       layers_reg <= layers;
       distance_reg <= distance;
       basis_z_reg <= (basis == `KUF_BASIS_Z);
-      erasure_reg <= erasure;
+      flags_reg <= erasure || leak;
+      leak_reg <= leak;
+      time_on_reg <= leak && !codecap;
+      final_reg <= final_window;
       large_reg <= LARGE_BUILD && (distance > `KUF_SMALL_DIST_MAX);
       req_layer_reg <= {LAYER_W{1'b0}};
       req_slot_reg <= first_slot;
@@ -145,12 +168,13 @@ module kuf_wm_loader #(
         req_slot_reg  <= req_slot_reg + 1'b1;
         req_row_reg   <= ROW_BASIS;
       end else begin
-        req_row_reg <= ROW_ERASURE;
+        req_row_reg <= req_row_reg + 1'b1;
       end
     end
   end
 
-  assign large_row = (req_row_reg == ROW_ERASURE) ? `KUF_LARGE_ROW_E0 :
+  assign large_row = (req_row_reg == ROW_MEASURE) ? `KUF_LARGE_ROW_M :
+                     (req_row_reg == ROW_ERASURE) ? `KUF_LARGE_ROW_E0 :
                      basis_z_reg ? `KUF_LARGE_ROW_Z : `KUF_LARGE_ROW_X;
   assign br_valid = req_active_reg;
   assign br_addr = large_reg ? {req_slot_reg, large_row} : {stream_reg, req_slot_reg};
@@ -169,20 +193,25 @@ module kuf_wm_loader #(
     end
   end
 
-  // Small row: events at 4r + m go to tile 8r + m, erasures from stride 9 to stride 17
+  // Small row: events and measure-qubit flags at 4r + m go to tile 8r + m,
+  // erasures from stride 9 to stride 17
   always @(*) begin
     small_defect = {TILES{1'b0}};
+    small_time   = {TILES{1'b0}};
     for (r = 0; r < SMALL_ROWS; r = r + 1) begin
       for (m = 0; m < SMALL_SLOTS; m = m + 1) begin
         small_defect[r*SLOTS+m] = basis_z_reg ?
             br_rdata[`KUF_SMALL_Z_LSB+r*`KUF_SMALL_SLOTS+m] :
             br_rdata[`KUF_SMALL_X_LSB+r*`KUF_SMALL_SLOTS+m];
+        small_time[r*SLOTS+m] = basis_z_reg ?
+            br_rdata[`KUF_SMALL_MZ_LSB+r*`KUF_SMALL_SLOTS+m] :
+            br_rdata[`KUF_SMALL_MX_LSB+r*`KUF_SMALL_SLOTS+m];
       end
     end
     small_physical = {DATA_BITS{1'b0}};
     for (a = 0; a < SMALL_DATA; a = a + 1) begin
       for (b = 0; b < SMALL_DATA; b = b + 1) begin
-        small_physical[a*DATA_COLS+b] = erasure_reg && br_rdata[`KUF_SMALL_E_LSB+a*`KUF_SMALL_DATA+b];
+        small_physical[a*DATA_COLS+b] = flags_reg && br_rdata[`KUF_SMALL_E_LSB+a*`KUF_SMALL_DATA+b];
       end
     end
   end
@@ -191,7 +220,7 @@ module kuf_wm_loader #(
   generate
     if (SPILL) begin : g_spill
       assign basis_spill = {
-        erasure_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
+        flags_reg ? br_rdata[SPILL_LSB+:SPILL_W] : {SPILL_W{1'b0}}, {`KUF_BUF_DATA_W{1'b0}}
       };
       assign erasure_row = {physical_hold_reg[DATA_BITS-1:ROW_DATA_W], br_rdata[ROW_DATA_W-1:0]};
     end else begin : g_no_spill
@@ -205,8 +234,33 @@ module kuf_wm_loader #(
       row_flags = small_physical;
     end else if (tag_row_reg == ROW_BASIS) begin
       row_flags = basis_spill;
-    end else begin
+    end else if (tag_row_reg == ROW_ERASURE) begin
       row_flags = erasure_row;
+    end else begin
+      row_flags = physical_hold_reg;
+    end
+  end
+
+  // Measure-qubit flags of a large code are in tile order already. X sits in
+  // row 3, and Z in row 3 up to the split and above the spill of the Z row
+  // past it, so the Z tail arrives first, with the basis row.
+  always @(*) begin
+    row_time = time_hold_reg;
+    if (!large_reg) begin
+      row_time = small_time;
+    end else if (tag_row_reg == ROW_BASIS) begin
+      row_time = {TILES{1'b0}};
+      for (t = MZ_HEAD; t < TILES; t = t + 1) begin
+        row_time[t] = basis_z_reg && br_rdata[`KUF_LARGE_MZ_TAIL_LSB+t-`KUF_LARGE_MZ_SPLIT];
+      end
+    end else if (tag_row_reg == ROW_MEASURE) begin
+      for (t = 0; t < TILES; t = t + 1) begin
+        if (!basis_z_reg) begin
+          row_time[t] = br_rdata[`KUF_LARGE_MX_LSB+t];
+        end else if (t < MZ_HEAD) begin
+          row_time[t] = br_rdata[`KUF_LARGE_MZ_LSB+t];
+        end
+      end
     end
   end
 
@@ -249,6 +303,7 @@ module kuf_wm_loader #(
         defect_hold_reg <= br_rdata[TILES-1:0];
       end
       physical_hold_reg <= row_flags | mark_flags;
+      time_hold_reg <= row_time;
       hold_layer_reg <= tag_layer_reg;
     end
   end
@@ -278,6 +333,10 @@ module kuf_wm_loader #(
     end
   end
 
+  // No time erasure without LEAK, in code-capacity mode, or on the newest
+  // layer of a final window, which has no up edge
+  assign time_layer = time_on_reg && !(final_reg && hold_layer_reg == layers_reg - 1'b1);
+
   // Beat
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -292,6 +351,7 @@ module kuf_wm_loader #(
       beat_layer_reg   <= hold_layer_reg;
       beat_defect_reg  <= defect_hold_reg;
       beat_erasure_reg <= image;
+      beat_time_reg    <= time_layer ? time_hold_reg : {TILES{1'b0}};
     end
   end
 
@@ -299,6 +359,7 @@ module kuf_wm_loader #(
   assign load_layer = beat_layer_reg;
   assign load_defect = beat_defect_reg;
   assign load_erasure = beat_erasure_reg;
+  assign load_time_erasure = beat_time_reg;
   assign load_last = beat_valid_reg && (beat_layer_reg == layers_reg - 1'b1);
 
 endmodule

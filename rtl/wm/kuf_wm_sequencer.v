@@ -34,6 +34,7 @@ module kuf_wm_sequencer #(
     input  wire [      `KUF_BASIS_W-1:0] job_basis,
     input  wire                          job_codecap,
     input  wire                          job_erasure,
+    input  wire                          job_leak,
     input  wire                          job_logical,
     input  wire                          job_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
@@ -52,6 +53,9 @@ module kuf_wm_sequencer #(
     output wire [`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0] loader_first_slot,
     output wire [                      `KUF_BASIS_W-1:0] loader_basis,
     output wire                                          loader_erasure,
+    output wire                                          loader_leak,
+    output wire                                          loader_codecap,
+    output wire                                          loader_final,
     output wire                                          loader_marks,
     input  wire                                          loader_last,
     input  wire                                          marks_ready,
@@ -161,6 +165,7 @@ module kuf_wm_sequencer #(
   reg                           last_basis_reg;
   reg                           codecap_reg;
   reg                           erasure_reg;
+  reg                           leak_reg;
   reg                           logical_reg;
   reg                           corr_reg;
   reg  [`KUF_ALL_WEIGHTS_W-1:0] weights_reg;
@@ -347,6 +352,7 @@ module kuf_wm_sequencer #(
       first_seq_reg <= job_first_seq;
       first_of_run_reg <= job_first_of_run;
       erasure_reg <= job_erasure;
+      leak_reg <= job_leak;
       logical_reg <= job_logical;
     end
   end
@@ -384,6 +390,9 @@ module kuf_wm_sequencer #(
   assign loader_first_slot = first_seq_reg[`KUF_SIZE_ROUND_SLOT_W(MAX_WINDOW)-1:0];
   assign loader_basis = basis_reg;
   assign loader_erasure = erasure_reg;
+  assign loader_leak = leak_reg;
+  assign loader_codecap = codecap_reg;
+  assign loader_final = final_reg;
   assign loader_marks = marks_needed;
 
   assign cfg_distance = distance_reg;

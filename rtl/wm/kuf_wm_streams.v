@@ -29,6 +29,7 @@ module kuf_wm_streams #(
     input  wire [      `KUF_BASIS_W-1:0] epoch_basis,
     input  wire                          epoch_codecap,
     input  wire                          epoch_erasure,
+    input  wire                          epoch_leak,
     input  wire                          epoch_logical,
     input  wire                          epoch_corr,
     input  wire [`KUF_ALL_WEIGHTS_W-1:0] epoch_weights,
@@ -71,6 +72,7 @@ module kuf_wm_streams #(
     output wire [      `KUF_BASIS_W-1:0] job_basis,
     output wire                          job_codecap,
     output wire                          job_erasure,
+    output wire                          job_leak,
     output wire                          job_logical,
     output wire                          job_corr,
     output wire [`KUF_ALL_WEIGHTS_W-1:0] job_weights,
@@ -155,6 +157,7 @@ module kuf_wm_streams #(
   reg     [      `KUF_BASIS_W-1:0] sel_basis_reg;
   reg                              sel_codecap_reg;
   reg                              sel_erasure_reg;
+  reg                              sel_leak_reg;
   reg                              sel_logical_reg;
   reg                              sel_corr_reg;
   reg     [`KUF_ALL_WEIGHTS_W-1:0] sel_weights_reg;
@@ -203,6 +206,7 @@ module kuf_wm_streams #(
   reg     [      `KUF_BASIS_W-1:0] job_basis_reg;
   reg                              job_codecap_reg;
   reg                              job_erasure_reg;
+  reg                              job_leak_reg;
   reg                              job_logical_reg;
   reg                              job_corr_reg;
   reg     [`KUF_ALL_WEIGHTS_W-1:0] job_weights_reg;
@@ -505,6 +509,7 @@ module kuf_wm_streams #(
       sel_basis_reg <= epoch_basis;
       sel_codecap_reg <= epoch_codecap;
       sel_erasure_reg <= epoch_erasure;
+      sel_leak_reg <= epoch_leak;
       sel_logical_reg <= epoch_logical;
       sel_corr_reg <= epoch_corr;
       sel_weights_reg <= epoch_weights;
@@ -603,6 +608,7 @@ module kuf_wm_streams #(
       job_basis_reg <= sel_basis_reg;
       job_codecap_reg <= sel_codecap_reg;
       job_erasure_reg <= sel_erasure_reg;
+      job_leak_reg <= sel_leak_reg;
       job_logical_reg <= sel_logical_reg;
       job_corr_reg <= sel_corr_reg;
       job_weights_reg <= sel_weights_reg;
@@ -620,6 +626,7 @@ module kuf_wm_streams #(
   assign job_basis = job_basis_reg;
   assign job_codecap = job_codecap_reg;
   assign job_erasure = job_erasure_reg;
+  assign job_leak = job_leak_reg;
   assign job_logical = job_logical_reg;
   assign job_corr = job_corr_reg;
   assign job_weights = job_weights_reg;
