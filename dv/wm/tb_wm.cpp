@@ -31,6 +31,11 @@ constexpr int kBufRows = 256;
 constexpr int kBufWords = 8;  // 256 bits as 32-bit words
 constexpr int kSpillBits = kDataBits - 256;  // erasure positions 256..288 in the basis rows
 constexpr int kSmallDistMax = 9;
+// Measure-qubit flags: small rows at 161 (X) and 201 (Z), index 4r + m; large
+// codes in row 3 (X from bit 0, Z tiles below 112 from bit 144) and the Z
+// tiles from 112 on at bit 177 of the Z row
+constexpr int kSmallMxLsb = 161, kSmallMzLsb = 201;
+constexpr int kLargeMzLsb = 144, kLargeMzSplit = 112, kLargeMzTailLsb = 177;
 constexpr int kCmdLoad = 1, kCmdMerge = 2, kCmdGrow = 4, kCmdPeel = 5;
 constexpr int kAccTogglePar = 3;
 constexpr int kBasisX = 0, kBasisZ = 1, kBasisBoth = 2;
@@ -62,12 +67,16 @@ struct Epoch {
   bool logical = false;
   uint32_t weights = kUnitWeights;
   bool corr = false;
+  bool leak = false;
 };
 
 struct Round {
   std::vector<uint8_t> x_events;   // tile order
   std::vector<uint8_t> z_events;   // tile order, rotated array
-  std::vector<uint8_t> erasures;   // physical, index 17a + b
+  std::vector<uint8_t> erasures;   // stored flags, physical, index 17a + b
+  std::vector<uint8_t> x_measure;  // measure-qubit leakage flags, tile order
+  std::vector<uint8_t> z_measure;  // tile order, rotated array
+  bool every_flag = false;         // every flag of the round set
   bool eor = false;
   bool eor_by_mark = false;
   int epoch = 0;
@@ -79,6 +88,7 @@ struct Beat {
   int layer;
   std::vector<uint8_t> defect;
   std::vector<uint8_t> erasure;
+  std::vector<uint8_t> time;
 };
 
 struct Window {
@@ -184,6 +194,9 @@ class Bench {
   int required_load_classes = 0;     // bit c: a window of load class c must be seen
   int fold_delay_max = 40;           // cycles from the X peel's end to the fold report
   bool require_corr = false;         // correlated windows and their corner cases must be seen
+  double every_flag_rate = 0;        // a LEAK round has every flag set
+  bool require_leak = false;         // the time-erasure cases of LEAK windows must be seen
+  bool require_every_flag = false;   // distance-17 layers with every flag set, both bases
 
   int errors = 0;
 
@@ -278,11 +291,13 @@ class Bench {
     Epoch set = switch_now ? settings[++switch_turn_ % settings.size()]
                            : settings[pick(0, (int)settings.size() - 1)];
     const Epoch& newest = epochs[newest_epoch_];
-    bool format = set.distance != newest.distance || set.erasure != newest.erasure;
+    bool format = set.distance != newest.distance || set.erasure != newest.erasure ||
+                  set.leak != newest.leak;
     if (format && any_run_open()) {
       // A format change waits for every run to end, so only the other fields apply now
       set.distance = newest.distance;
       set.erasure = newest.erasure;
+      set.leak = newest.leak;
       format = false;
     }
     epochs[next] = set;
@@ -407,15 +422,32 @@ class Bench {
   int later_loads_ = 0;   // Z LOADs later than the fold report
   int left_single_ = 0, right_single_ = 0, marked_flagged_ = 0;
 
+  // Leakage flags seen in the expected beats
+  bool row3_written_[kSlotsPerStream] = {};  // large slots whose round holds measure flags
+  int leak_windows_ = 0;
+  int time_windows_ = 0;          // windows with a time-erasure bit
+  int final_ignored_ = 0;         // final windows: newest layer flagged but zero, earlier bits set
+  int open_newest_ = 0;           // non-final windows with a bit on the newest layer
+  int codecap_ignored_ = 0;       // code-capacity windows with flags in their rows
+  int z_tail_beats_ = 0;          // Z beats with a bit on a tile from 112 on
+  int every_flag_layers_[2] = {}; // distance-17 layers with every flag set, per basis
+  int corr_leak_windows_ = 0;     // correlated Z decodes with LEAK on and erasure off
+  int corr_leak_both_ = 0;        // qubits of those both flagged and marked
+
   // First windows of the first runs
   int first_layers_[kStreams] = {};
   bool first_final_[kStreams] = {};
   uint64_t first_tick_[kStreams] = {};
 
-  // Budget figures
-  double worst_load_per_layer_[3] = {0, 0, 0};  // two-cycle class, erasure d 11..15, erasure d 17
-  long worst_excess_[3] = {-1000, -1000, -1000};
-  int load_windows_[3] = {0, 0, 0};
+  // Budget figures: two-cycle class, erasure d 11..15, erasure d 17, then
+  // LEAK on at d 3..9, d 11..15 and d 17
+  static constexpr int kLoadClasses = 6;
+  double worst_load_per_layer_[kLoadClasses] = {};
+  long worst_excess_[kLoadClasses] = {-1000, -1000, -1000, -1000, -1000, -1000};
+  int load_windows_[kLoadClasses] = {};
+  int worst_beat_spacing_[kLoadClasses] = {};
+  uint64_t previous_beat_cycle_ = 0;
+  int beat_spacing_ = 0;  // longest spacing of the load beats of the open window
   int worst_quiet_phase_ = 0;
   int best_quiet_phase_ = 1 << 30;
   uint64_t max_decode_ = 0;
@@ -496,9 +528,10 @@ class Bench {
              std::to_string(layer) + " of " + std::to_string(cfg_layers_));
       const int s = dut_->desc_stream;
       const uint32_t first = dut_->desc_first_seq;
-      const bool erasure = epochs[rounds_[s].at(first).epoch].erasure;
+      const Epoch& setting = epochs[rounds_[s].at(first).epoch];
       const int slot = (first + layer) % kSlotsPerStream;
-      const int want = cfg_distance_ > kSmallDistMax ? 4 * slot + (erasure ? 2 : 1)
+      const int last_row = setting.leak ? 3 : setting.erasure ? 2 : 1;
+      const int want = cfg_distance_ > kSmallDistMax ? 4 * slot + last_row
                                                       : s * kSlotsPerStream + slot;
       if (!(dut_->br_valid && dut_->br_ready) || (int)dut_->br_addr != want)
         fail("mark read of layer " + std::to_string(layer) + " not with its last buffer row");
@@ -592,6 +625,7 @@ class Bench {
     dut_->epoch_basis = e.basis;
     dut_->epoch_codecap = e.codecap;
     dut_->epoch_erasure = e.erasure;
+    dut_->epoch_leak = e.leak;
     dut_->epoch_logical = e.logical;
     dut_->epoch_corr = e.corr;
     dut_->epoch_weights = e.weights;
@@ -612,15 +646,29 @@ class Bench {
     r.x_events.assign(kTiles, 0);
     r.z_events.assign(kTiles, 0);
     r.erasures.assign(kDataBits, 0);
+    r.x_measure.assign(kTiles, 0);
+    r.z_measure.assign(kTiles, 0);
     double density = uniform() < 0.1 ? 1.0 : 0.15;
     for (int t = 0; t < kTiles; ++t) {
       if (!tile_in_code(t, d)) continue;
       r.x_events[t] = uniform() < density;
       r.z_events[t] = uniform() < density;
     }
-    if (e.erasure) {
+    // With LEAK on the erasure field holds the stored flags, which ingest
+    // builds from the erasure and data-qubit leakage flags
+    r.every_flag = e.leak && uniform() < every_flag_rate;
+    if (e.erasure || e.leak) {
       for (int a = 0; a < d; ++a)
-        for (int b = 0; b < d; ++b) r.erasures[a * kDataCols + b] = uniform() < 0.1;
+        for (int b = 0; b < d; ++b)
+          r.erasures[a * kDataCols + b] = r.every_flag || uniform() < 0.1;
+    }
+    if (e.leak) {
+      const double flag_density = uniform() < 0.3 ? 0.02 : 0.1;
+      for (int t = 0; t < kTiles; ++t) {
+        if (!tile_in_code(t, d)) continue;
+        r.x_measure[t] = r.every_flag || uniform() < flag_density;
+        r.z_measure[t] = r.every_flag || uniform() < flag_density;
+      }
     }
     r.eor = eor;
     r.epoch = newest_epoch_;
@@ -635,8 +683,18 @@ class Bench {
         }
       for (int a = 0; a < 9; ++a)
         for (int b = 0; b < 9; ++b) set_bit(row, 80 + a * 9 + b, r.erasures[a * kDataCols + b]);
-      // Unused bits carry noise so a loader that reads them is caught
-      for (int bit = 161; bit < 256; ++bit) set_bit(row, bit, uniform() < 0.5);
+      // Unused bits carry noise so a loader that reads them is caught. With
+      // LEAK off that includes the measure-qubit fields.
+      int used_top = 161;
+      if (e.leak) {
+        for (int rr = 0; rr <= 9; ++rr)
+          for (int m = 0; m < 4; ++m) {
+            set_bit(row, kSmallMxLsb + rr * 4 + m, r.x_measure[tile_of(rr, m)]);
+            set_bit(row, kSmallMzLsb + rr * 4 + m, r.z_measure[tile_of(rr, m)]);
+          }
+        used_top = kSmallMzLsb + 40;
+      }
+      for (int bit = used_top; bit < 256; ++bit) set_bit(row, bit, uniform() < 0.5);
       buffer_[s * kSlotsPerStream + slot] = row;
     } else {
       std::vector<uint32_t> rx(kBufWords, 0), rz(kBufWords, 0), e0(kBufWords, 0), e3(kBufWords, 0);
@@ -645,8 +703,10 @@ class Bench {
         set_bit(rz, t, r.z_events[t]);
       }
       // Unused bits carry noise so a loader that reads them is caught. With
-      // erasure off the spill field is unused too.
-      int used_top = e.erasure ? kTiles + kSpillBits : kTiles;
+      // erasure and LEAK off the spill field is unused too. With LEAK on the
+      // Z flags of the last 32 tiles overwrite the noise above the spill.
+      const bool flags = e.erasure || e.leak;
+      int used_top = flags ? kTiles + kSpillBits : kTiles;
       for (int bit = used_top; bit < 256; ++bit) {
         set_bit(rx, bit, uniform() < 0.5);
         set_bit(rz, bit, uniform() < 0.5);
@@ -655,13 +715,22 @@ class Bench {
       for (int n = 0; n < kDataBits; ++n) {
         if (n < 256) {
           set_bit(e0, n, r.erasures[n]);
-        } else if (e.erasure) {
+        } else if (flags) {
           set_bit(rx, kTiles + n - 256, r.erasures[n]);
           set_bit(rz, kTiles + n - 256, r.erasures[n]);
         }
       }
-      // Row 3 is unused: noise, and the buffer stand-in fails any read of it
-      for (int bit = 0; bit < 256; ++bit) set_bit(e3, bit, uniform() < 0.5);
+      if (e.leak) {
+        for (int t = 0; t < kTiles; ++t) {
+          set_bit(e3, t, r.x_measure[t]);
+          if (t < kLargeMzSplit) set_bit(e3, kLargeMzLsb + t, r.z_measure[t]);
+          else set_bit(rz, kLargeMzTailLsb + t - kLargeMzSplit, r.z_measure[t]);
+        }
+      } else {
+        // Row 3 is unused: noise, and the buffer stand-in fails any read of it
+        for (int bit = 0; bit < 256; ++bit) set_bit(e3, bit, uniform() < 0.5);
+      }
+      row3_written_[slot] = e.leak;
       buffer_[4 * slot + 0] = rx;
       buffer_[4 * slot + 1] = rz;
       buffer_[4 * slot + 2] = e0;
@@ -740,7 +809,8 @@ class Bench {
     int d = w.distance;
     defect = (w.basis == kBasisZ) ? r.z_events : r.x_events;
     erasure.assign(kDataBits, 0);
-    const bool flags = epochs[r.epoch].erasure;
+    const bool flags = epochs[r.epoch].erasure || epochs[r.epoch].leak;
+    const bool leak_only = epochs[r.epoch].leak && !epochs[r.epoch].erasure;
     const bool marked = w.corr && w.basis == kBasisZ;
     if (!flags && !marked) return;
     std::vector<uint8_t> wide(d * d, 0);
@@ -753,6 +823,7 @@ class Bench {
           left_single_ += c == 0 && mark && !window_marks_[layer][rr * d + c];
           right_single_ += c == d - 1 && mark && !window_marks_[layer][rr * d + c];
           marked_flagged_ += flag && mark;
+          corr_leak_both_ += leak_only && flag && mark;
         }
         bool value = flag || mark;
         int a = rr, b = c;
@@ -762,6 +833,50 @@ class Bench {
         }
         erasure[a * kDataCols + b] = value;
       }
+  }
+
+  // Time-erasure bits of one layer: the basis's measure-qubit flags of the
+  // round, in tile order as stored, none without LEAK, in code-capacity mode
+  // or on the newest layer of a final window
+  std::vector<uint8_t> expected_time(const Window& w, const Epoch& setting, int layer) {
+    const Round& r = rounds_[w.stream].at(w.first + layer);
+    std::vector<uint8_t> time(kTiles, 0);
+    const bool newest_final = w.final_window && layer == w.layers - 1;
+    if (!setting.leak || setting.codecap || newest_final) return time;
+    return w.basis == kBasisZ ? r.z_measure : r.x_measure;
+  }
+
+  // Coverage of the time-erasure cases in a loaded window
+  void count_time_cases(const Window& w, const Epoch& setting,
+                        const std::vector<std::vector<uint8_t>>& times) {
+    if (!setting.leak) return;
+    leak_windows_++;
+    auto any = [](const std::vector<uint8_t>& bits) {
+      for (uint8_t bit : bits)
+        if (bit) return true;
+      return false;
+    };
+    bool earlier = false;
+    for (int l = 0; l + 1 < w.layers; ++l) earlier = earlier || any(times[l]);
+    const bool newest = any(times[w.layers - 1]);
+    time_windows_ += earlier || newest;
+    open_newest_ += !w.final_window && newest;
+    bool flagged = false;
+    for (int l = 0; l < w.layers; ++l) {
+      const Round& r = rounds_[w.stream].at(w.first + l);
+      flagged = flagged || any(w.basis == kBasisZ ? r.z_measure : r.x_measure);
+    }
+    codecap_ignored_ += setting.codecap && flagged;
+    const Round& last = rounds_[w.stream].at(w.first + w.layers - 1);
+    final_ignored_ += w.final_window && !setting.codecap && earlier &&
+                      any(w.basis == kBasisZ ? last.z_measure : last.x_measure);
+    for (int l = 0; l < w.layers; ++l) {
+      const Round& r = rounds_[w.stream].at(w.first + l);
+      bool tail = false;
+      for (int t = kLargeMzSplit; t < kTiles; ++t) tail = tail || times[l][t];
+      z_tail_beats_ += w.basis == kBasisZ && tail;
+      if (w.distance == 17 && r.every_flag && any(times[l])) every_flag_layers_[w.basis == kBasisZ]++;
+    }
   }
 
   // Expected window of a stream from its commit pointer
@@ -919,6 +1034,7 @@ class Bench {
       if (mark_next_ != got.layers)
         fail(std::to_string(mark_next_) + " mark reads for " + std::to_string(got.layers) + " layers");
       corr_z_windows_[epochs[rounds_[s].at(got.first).epoch].erasure ? 1 : 0]++;
+      corr_leak_windows_ += window_setting_[s].leak && !window_setting_[s].erasure;
       corr_distances_.insert(got.distance);
     } else if (corr_z_load_) {
       fail("marked LOAD for a window other than the Z basis of a correlated window");
@@ -928,13 +1044,19 @@ class Bench {
       fail("load beats " + std::to_string(beats_.size()) + " for " + std::to_string(got.layers) +
            " layers");
     } else {
+      std::vector<std::vector<uint8_t>> times;
       for (int l = 0; l < got.layers; ++l) {
         std::vector<uint8_t> defect, erasure;
         expected_images(got, l, defect, erasure);
+        times.push_back(expected_time(got, window_setting_[s], l));
         if (beats_[l].layer != l) fail("load beat out of order");
         if (beats_[l].defect != defect) fail("load_defect wrong at layer " + std::to_string(l));
         if (beats_[l].erasure != erasure) fail("load_erasure wrong at layer " + std::to_string(l));
+        if (beats_[l].time != times.back())
+          fail("load_time_erasure wrong at layer " + std::to_string(l) + " of " +
+               std::to_string(got.layers) + (got.final_window ? " (final)" : ""));
       }
+      count_time_cases(got, window_setting_[s], times);
     }
     // LOAD waited for the write-back of the previous window of this stream and basis
     int b = got.basis == kBasisZ ? 1 : 0;
@@ -944,11 +1066,17 @@ class Bench {
     int load_class = 0;
     if (epochs[epoch].erasure && got.distance > kSmallDistMax) load_class = got.distance == 17 ? 2 : 1;
     if (epochs[epoch].erasure && got.distance <= kSmallDistMax) load_class = 0;
-    const int rate[3] = {2, 4, 4};
+    if (epochs[epoch].leak)
+      load_class = got.distance <= kSmallDistMax ? 3 : got.distance == 17 ? 5 : 4;
+    const int rate[kLoadClasses] = {2, 4, 4, 2, 6, 6};
     long span = static_cast<long>(last_beat_cycle_ - load_cycle_);
     long excess = span - static_cast<long>(rate[load_class]) * got.layers;
     worst_excess_[load_class] = std::max(worst_excess_[load_class], excess);
     load_windows_[load_class]++;
+    worst_beat_spacing_[load_class] = std::max(worst_beat_spacing_[load_class], beat_spacing_);
+    if (beat_spacing_ > rate[load_class])
+      fail("load beats " + std::to_string(beat_spacing_) + " cycles apart, above the rate of " +
+           std::to_string(rate[load_class]));
     if (got.layers >= 10) {
       double per_layer = double(span) / got.layers;
       worst_load_per_layer_[load_class] = std::max(worst_load_per_layer_[load_class], per_layer);
@@ -1041,6 +1169,7 @@ class Bench {
         phase_ = Phase::Load;
         load_cycle_ = now;
         beats_.clear();
+        beat_spacing_ = 0;
         cfg_distance_ = dut_->cfg_distance;
         cfg_layers_ = dut_->cfg_layers;
         cfg_commit_ = dut_->cfg_commit_layers;
@@ -1226,7 +1355,8 @@ class Bench {
     // Buffer handshake
     bool next_valid = false;
     if (dut_->br_valid && dut_->br_ready) {
-      if (dut_->cfg_distance > kSmallDistMax && (dut_->br_addr & 3) == 3)
+      if (dut_->cfg_distance > kSmallDistMax && (dut_->br_addr & 3) == 3 &&
+          !row3_written_[dut_->br_addr >> 2])
         fail("loader read the unused row 3 of slot " + std::to_string(dut_->br_addr >> 2));
       if (corr_z_next_ && !marks_ready_) fail("buffer read for a correlated Z basis before the fold report");
       rdata_ = buffer_[dut_->br_addr];
@@ -1288,6 +1418,8 @@ class Bench {
           same = same && get_bit(dut_->load_defect.data(), t) == (bool)beats_.back().defect[t];
         for (int n = 0; n < kDataBits; ++n)
           same = same && get_bit(dut_->load_erasure.data(), n) == (bool)beats_.back().erasure[n];
+        for (int t = 0; t < kTiles; ++t)
+          same = same && get_bit(dut_->load_time_erasure.data(), t) == (bool)beats_.back().time[t];
         if (!same) fail("load data changed during a contact beat");
       }
     } else if (dut_->load_valid && phase_ == Phase::Peel) {
@@ -1301,8 +1433,11 @@ class Bench {
       beat.layer = dut_->load_layer;
       beat.defect.resize(kTiles);
       beat.erasure.resize(kDataBits);
+      beat.time.resize(kTiles);
       for (int t = 0; t < kTiles; ++t) beat.defect[t] = get_bit(dut_->load_defect.data(), t);
       for (int n = 0; n < kDataBits; ++n) beat.erasure[n] = get_bit(dut_->load_erasure.data(), n);
+      for (int t = 0; t < kTiles; ++t) beat.time[t] = get_bit(dut_->load_time_erasure.data(), t);
+      if (!beats_.empty()) beat_spacing_ = std::max(beat_spacing_, (int)(now - last_beat_cycle_));
       beats_.push_back(beat);
       last_beat_cycle_ = now;
     }
@@ -1469,10 +1604,36 @@ class Bench {
                 name_.c_str(), seed_, worst_load_per_layer_[0], worst_load_per_layer_[1],
                 worst_load_per_layer_[2], best_quiet_phase_ == (1 << 30) ? 0 : best_quiet_phase_,
                 worst_quiet_phase_, (unsigned long long)max_decode_);
-    // Load budget: 2 cycles per layer, 4 with erasure, plus a fixed fill of 6 cycles
-    const char* classes[3] = {"at 2 cycles per layer", "with erasure at 4 cycles per layer",
-                              "with erasure at distance 17 at 4 cycles per layer"};
-    for (int c = 0; c < 3; ++c) {
+    if (leak_windows_ > 0) {
+      std::printf("[%s seed %u] load cycles per layer with LEAK (windows of 10 layers or more): "
+                  "d 3..9 %.2f, d 11..15 %.2f, d 17 %.2f; beats at most %d, %d and %d cycles "
+                  "apart\n",
+                  name_.c_str(), seed_, worst_load_per_layer_[3], worst_load_per_layer_[4],
+                  worst_load_per_layer_[5], worst_beat_spacing_[3], worst_beat_spacing_[4],
+                  worst_beat_spacing_[5]);
+      std::printf("[%s seed %u] LEAK windows %d, with time erasure %d; open newest layer %d, "
+                  "final newest layer ignored %d, code capacity ignored %d; Z beats on tiles "
+                  "112 and up %d; distance-17 layers with every flag X %d Z %d; correlated Z "
+                  "decodes with LEAK and no erasure %d, %d qubits flagged and marked\n",
+                  name_.c_str(), seed_, leak_windows_, time_windows_, open_newest_,
+                  final_ignored_, codecap_ignored_, z_tail_beats_, every_flag_layers_[0],
+                  every_flag_layers_[1], corr_leak_windows_, corr_leak_both_);
+    }
+    if (require_leak && (time_windows_ == 0 || open_newest_ == 0 || final_ignored_ == 0 ||
+                         codecap_ignored_ == 0 || corr_leak_windows_ == 0 || corr_leak_both_ == 0))
+      fail("time erasure on an open newest layer, an ignored final layer, code capacity or a "
+           "correlated LEAK window without erasure not seen");
+    if (require_every_flag &&
+        (every_flag_layers_[0] == 0 || every_flag_layers_[1] == 0 || z_tail_beats_ == 0))
+      fail("distance-17 layers with every flag in both bases, or Z flags past tile 111, not seen");
+    // Load budget: 2 cycles per layer, 4 with erasure, 6 with LEAK at distance
+    // 11 and above, plus a fixed fill of 6 cycles
+    const char* classes[kLoadClasses] = {"at 2 cycles per layer", "with erasure at 4 cycles per layer",
+                                         "with erasure at distance 17 at 4 cycles per layer",
+                                         "with LEAK at distance 9 and below at 2 cycles per layer",
+                                         "with LEAK at distance 11 to 15 at 6 cycles per layer",
+                                         "with LEAK at distance 17 at 6 cycles per layer"};
+    for (int c = 0; c < kLoadClasses; ++c) {
       if (load_windows_[c] == 0) {
         if (required_load_classes & (1 << c))
           fail(std::string("no window loaded ") + classes[c] + ", so its budget was not measured");
@@ -1631,6 +1792,55 @@ int run_corr_large(uint32_t seed) {
   return bench.run();
 }
 
+int run_leak(uint32_t seed, int streams) {
+  // LEAK windows at distances 3 to 9 with erasure on and off, in code-capacity
+  // mode, with correlation, and between windows with LEAK off
+  Bench bench(seed, "leak" + std::to_string(streams));
+  const uint32_t weights = pack_weights({7, 7, 4, 7}, {3, 5, 1, 6});
+  bench.settings = {{9, 18, kBasisBoth, false, false, false, kUnitWeights, false, true},
+                    {5, 10, kBasisZ, false, true, false, kUnitWeights, false, true},
+                    {3, 6, kBasisX, false, false, true, kUnitWeights, false, true},
+                    {7, 14, kBasisBoth, true, false, false, kUnitWeights, false, true},
+                    {9, 18, kBasisBoth, false, false, false, kUnitWeights, true, true},
+                    {5, 10, kBasisBoth, false, true, false, weights, true, true},
+                    {3, 4, kBasisBoth, false, false, false, kUnitWeights, true, true},
+                    {9, 18, kBasisBoth, false, true, false, kUnitWeights, false, false}};
+  bench.open_rate = 0.03;
+  bench.switch_rate = 0.7;
+  bench.streams = streams;
+  bench.rounds_per_stream = 200;
+  bench.max_run = 50;
+  bench.required_load_classes = 1 << 3;
+  bench.require_leak = true;
+  if (streams == 1) bench.wb_delay_max = 800;
+  return bench.run();
+}
+
+int run_leak_large(uint32_t seed) {
+  // LEAK windows of the large codes. Distance 17 with LEAK on and erasure off
+  // is the latency target's mode; some rounds carry every flag of both bases.
+  Bench bench(seed, "leak_large");
+  bench.settings = {{17, 34, kBasisBoth, false, false, false, kUnitWeights, false, true},
+                    {17, 34, kBasisBoth, false, true, false, pack_weights({4, 6, 2, 7}, {6, 4, 2, 7}),
+                     false, true},
+                    {17, 12, kBasisBoth, false, false, false, kUnitWeights, true, true},
+                    {13, 26, kBasisZ, false, false, false, kUnitWeights, false, true},
+                    {11, 10, kBasisBoth, true, true, false, kUnitWeights, false, true},
+                    {15, 6, kBasisX, false, false, true, kUnitWeights, false, true},
+                    {17, 34, kBasisBoth, false, true, false, kUnitWeights, false, false}};
+  bench.open_rate = 0.02;
+  bench.switch_rate = 0.8;
+  bench.streams = 1;
+  bench.rounds_per_stream = 260;
+  bench.max_run = 120;
+  bench.mark_rate = 0.005;
+  bench.every_flag_rate = 0.15;
+  bench.required_load_classes = (1 << 2) | (1 << 4) | (1 << 5);
+  bench.require_leak = true;
+  bench.require_every_flag = true;
+  return bench.run();
+}
+
 int run_tokens(uint32_t seed) {
   // Every vertex ID once, back to back, in the first MERGE
   Bench bench(seed, "tokens");
@@ -1759,7 +1969,10 @@ int main(int argc, char** argv) {
     errors += run_epoch_mix(700 + seed, 4);
     errors += run_corr(800 + seed, 4);
     errors += run_corr_large(900 + seed);
+    errors += run_leak(1000 + seed, 4);
+    errors += run_leak_large(1100 + seed);
   }
+  errors += run_leak(1050, 1);
   errors += run_corr(850, 1);
   errors += run_corr_reset(860);
   errors += run_reset(500);
