@@ -243,7 +243,8 @@ module kuf_wm_loader #(
 
   // Measure-qubit flags of a large code are in tile order already. X sits in
   // row 3, and Z in row 3 up to the split and above the spill of the Z row
-  // past it, so the Z tail arrives first, with the basis row.
+  // past it, so the Z tail arrives first, with the basis row. An X layer
+  // takes the same bits of its own row there, and row 3 overwrites them.
   always @(*) begin
     row_time = time_hold_reg;
     if (!large_reg) begin
@@ -251,7 +252,7 @@ module kuf_wm_loader #(
     end else if (tag_row_reg == ROW_BASIS) begin
       row_time = {TILES{1'b0}};
       for (t = MZ_HEAD; t < TILES; t = t + 1) begin
-        row_time[t] = basis_z_reg && br_rdata[`KUF_LARGE_MZ_TAIL_LSB+t-`KUF_LARGE_MZ_SPLIT];
+        row_time[t] = br_rdata[`KUF_LARGE_MZ_TAIL_LSB+t-`KUF_LARGE_MZ_SPLIT];
       end
     end else if (tag_row_reg == ROW_MEASURE) begin
       for (t = 0; t < TILES; t = t + 1) begin
