@@ -610,8 +610,9 @@ engine's accesses and contact beats to the array during PEEL.
    release (to ingest), "rel_valid, rel_stream, rel_count", rounds freed after the last basis of a window has written back (pulse)
    buffer read, "br_valid, br_addr, br_ready, br_rdata_valid, br_rdata", loader reads (data one cycle after acceptance)
    write-back done (from buffer), "wb_done, wb_done_stream, wb_done_basis", the write-back of a window is complete
-   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", combinational read of the epoch table
+   epoch table (to/from csr), "epoch_sel, epoch_distance, epoch_window, epoch_basis, epoch_codecap, epoch_erasure, epoch_leak, epoch_logical, epoch_corr, epoch_weights[ALL_WEIGHTS_W]", combinational read of the epoch table
    window settings (to array), "cfg_distance, cfg_layers, cfg_commit_layers, cfg_final, cfg_time_edges, cfg_basis, cfg_weights[CLASS_WEIGHTS_W]", "held from LOAD to the end of PEEL; ``cfg_basis`` (1 bit) is the basis being decoded and ``cfg_weights`` its four class weights from ``epoch_weights`` (fields ``4 * basis`` to ``4 * basis + 3``) in class order, not swapped"
+   load (to array), "load_valid, load_layer, load_defect[TILES], load_erasure[DATA_BITS], load_time_erasure[TILES]", "one beat per layer in LOAD, in layer order, and the contact beats in PEEL"
    epoch use (to csr), epoch_in_use[EPOCHS], "epochs carried by rounds that have had their notice and whose last record has not been sent, registered once after the sent pointers so that the register block sees a record sent in cycle ``t`` from cycle ``t + 3``"
    sent (from output), "sent_valid, sent_stream, sent_seq", "pulse in the cycle after the last beat of a round's last record left ``m_axis``"
    round timer, round_period (from csr), cycles per round for the stagger time base
@@ -656,12 +657,13 @@ A window basis runs as follows.
    for the commit unit's fold report, see below), then issues LOAD and starts
    the loader.
 2. The loader reads one row per layer in the odd buffer slots, so a layer
-   takes two cycles. A large code with erasure reads erasure row 2 after
+   takes two cycles. A large code with erasure or LEAK on reads row 2 after
    the basis row (four cycles), and at distance 17 takes the flags past
-   position 255 from the spill field of the basis row. A beat leaves two
-   cycles after its last row arrives. ``make test-wm`` measures at most 4.2
-   cycles per layer, fill included, for distance-17 windows of 10 layers or
-   more with erasure.
+   position 255 from the spill field of the basis row. With LEAK on it reads
+   row 3 last (six cycles). A small code reads its one row in every mode. A
+   beat leaves two cycles after its last row arrives. For distance-17
+   windows of 10 layers or more, ``make test-wm`` measures at most 4.2
+   cycles per layer, fill included, with erasure and 6.2 with LEAK on.
 3. MERGE is issued ``PIPE_DEPTH + 1`` cycles after the last load beat, so the
    last layer write has left the tile pipeline before the busy scan starts.
 4. A quiet MERGE is followed by GROW if ``cpl_odd`` is high and by PEEL
@@ -674,9 +676,9 @@ A window basis runs as follows.
    on ``peel_contact_valid`` and ``peel_contact_layer``. The unit ORs the
    beat into ``load_valid`` and drives its layer on ``load_layer`` without a
    register, so a beat reaches the array in the cycle the engine sends it,
-   as its accesses do. ``load_defect`` and ``load_erasure`` keep the loader's last beat,
-   which the tiles ignore for a contact job. The loader is idle in PEEL, so
-   the two never meet.
+   as its accesses do. ``load_defect``, ``load_erasure`` and
+   ``load_time_erasure`` keep the loader's last beat, which the tiles ignore
+   for a contact job. The loader is idle in PEEL, so the two never meet.
 
 A phase ends in the cycle in which the completion root, the token root and
 the token unit have been quiet for ``CPL_DEPTH`` cycles, counting only from
@@ -728,9 +730,9 @@ starts the loader. Every other LOAD waits for its write-back alone, so with
 CORR off the unit runs cycle for cycle as it did before correlation.
 
 The loader then reads one mark row per layer. The read of layer ``l`` goes
-out in the cycle the last buffer row of that layer is accepted, which is the
-basis row, or erasure row 2 for a large code with erasure, and the read of
-the last layer carries ``mark_rd_last``. ``mark_rd_data`` arrives in the next
+out in the cycle the last buffer row of that layer is accepted, and the read
+of the last layer carries ``mark_rd_last``. For a large code that row is the
+basis row, row 2 with erasure on, or row 3 with LEAK on. ``mark_rd_data`` arrives in the next
 cycle together with that row, and the row capture ORs it into the layer's
 physical flags, so the Z basis rotation places flags and marks alike. The
 commit unit gives the row in physical order ``r * d + c`` of the window's
@@ -739,8 +741,9 @@ full size). The capture therefore moves each mark to its array position and
 widens the boundary pairs (specification, section "Correlated decoding") on
 the way. At distance 17 the flags past position 255 come from the spill field
 of the basis row as before, and the marks of those positions join them in
-the capture of the erasure row. With erasure off the flags are zero and the
-image is the widened marks alone.
+the capture of the layer's last row. The stored flags are loaded whenever
+erasure or LEAK is on, so the marks land on top of them. With both off the
+flags are zero and the image is the widened marks alone.
 
 As an example, take a distance-3 window whose X records of layer 2 set only
 the mask bit of qubit (0, 0), so its mark row for that layer is 0b000000001. The
@@ -749,7 +752,8 @@ puts physical ``(r, c)`` at array ``(d - 1 - c, r)``, sends these to array
 (2, 0) and (2, 1), bits 34 and 35 of ``load_erasure`` at full size.
 
 A mark read never waits and takes no buffer slot, so the Z LOAD keeps its
-rate: at most 4 cycles per layer with erasure and 2 without. The X LOAD and
+rate: 2 cycles per layer, 4 for a large code with erasure and 6 for a large
+code with LEAK. The X LOAD and
 every window without correlation read no mark.
 
 The window manager checker adds these properties for correlated windows.
@@ -786,6 +790,63 @@ own, and checks the timing and order of the reads, that no LOAD or buffer
 read of a correlated Z basis comes before ``marks_ready``, and the load
 rates. In its scenarios without a correlated epoch it drives
 ``marks_ready`` with random values, which no window may follow.
+
+Time erasure
+~~~~~~~~~~~~
+
+The stream unit takes ``epoch_leak`` into the job beside ``epoch_erasure``,
+and the sequencer hands the loader the window's LEAK, noise model and final
+bit with ``loader_start``. For each layer the loader sends one time-erasure
+bit per tile on ``load_time_erasure``. It is the measure-qubit flag of the
+decoded basis for that tile in the layer's round, taken from the buffer row
+as it is, because ingest stores these flags at the tile index of their
+events. The bit is zero with LEAK off, in code-capacity mode and on the
+newest layer of a final window. The newest layer of a window that is not
+final keeps its bits, which erase the open time boundary.
+
+A small code finds the flags in its one row at ``4r + m``, like the events.
+A large code takes X from row 3 and Z from row 3 up to tile 111, and the Z
+flags of tiles 112 to 143 from the Z row, which is read first. For example,
+at distance 17 the flags of tile 130 (array row 16, slot 2) are bit 130 of
+row 3 for X and bit 177 + 130 - 112 = 195 of the Z row for Z. An X load
+takes nothing from its basis row above the spill field.
+
+The window manager checker adds these properties for the load path.
+
+.. csv-table::
+   :header: Property, Rule
+
+   time_erasure_off, "no time-erasure bit on a loader beat with LEAK off, in code-capacity mode or on the newest layer of a final window"
+   time_erasure_with_beat, "``load_time_erasure`` changes only with a loader beat, so a contact beat keeps it"
+   rows_of_layer, "a large code reads its basis row, then row 2 with erasure or LEAK on, then row 3 with LEAK on"
+   rows_of_window, "by the last beat the reads of a window number its layers times its rows per layer"
+
+Its cover properties show a time-erasure bit on a beat (``c_time_erasure``),
+on the newest layer of a window that is not final
+(``c_time_erasure_open_boundary``), flags ignored on the newest layer of a
+final window (``c_final_layer_flags_ignored``) and in code-capacity mode
+(``c_codecap_flags_ignored``), a read of row 3 (``c_measure_row_read``) and
+a Z bit on a tile from 112 up (``c_z_tail_flag``).
+
+``make test-wm`` writes LEAK rounds into its buffer image by the buffer-row
+layout, with noise in every bit the layout leaves unused, and computes the
+expected time-erasure bits of every beat on its own. Its LEAK scenarios run
+windows at distances 3 to 17 in both bases, with erasure on and off, in
+code-capacity mode, with correlation and erasure off, and between windows
+with LEAK off. At distance 17 some rounds carry every flag of both bases,
+the Z flags past tile 111 and the stored flags past position 255 included.
+The scenarios fail unless they see time-erasure bits on the newest layer of
+windows that are not final, flags ignored on the newest layer of final
+windows and in code-capacity mode, and correlated Z decodes with LEAK on and
+erasure off in which a qubit is both flagged and marked. The testbench also
+checks that consecutive load beats are never further apart than the rate.
+With LEAK on it measures 2.2 cycles per layer, fill included, at distance 9
+and below, and beats 2 cycles apart. At distance 17 the beats are 6 cycles
+apart.
+
+With LEAK off the loader reads the same rows and sends the same beats, cycle
+for cycle, as it did before the leakage flags, and its beats carry no
+time-erasure bit.
 
 Syndrome buffer
 ---------------
