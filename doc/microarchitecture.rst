@@ -732,9 +732,10 @@ CORR off the unit runs cycle for cycle as it did before correlation.
 The loader then reads one mark row per layer. The read of layer ``l`` goes
 out in the cycle the last buffer row of that layer is accepted, and the read
 of the last layer carries ``mark_rd_last``. For a large code that row is the
-basis row, row 2 with erasure on, or row 3 with LEAK on. ``mark_rd_data`` arrives in the next
-cycle together with that row, and the row capture ORs it into the layer's
-physical flags, so the Z basis rotation places flags and marks alike. The
+basis row, or row 2 with erasure on, or row 3 with LEAK on.
+``mark_rd_data`` arrives in the next cycle together with that row, and the
+row capture ORs it into the layer's physical flags, so the Z basis rotation
+places flags and marks alike. The
 commit unit gives the row in physical order ``r * d + c`` of the window's
 distance, while the loader keeps flags at the array stride (``17a + b`` at
 full size). The capture therefore moves each mark to its array position and
@@ -808,8 +809,9 @@ A small code finds the flags in its one row at ``4r + m``, like the events.
 A large code takes X from row 3 and Z from row 3 up to tile 111, and the Z
 flags of tiles 112 to 143 from the Z row, which is read first. For example,
 at distance 17 the flags of tile 130 (array row 16, slot 2) are bit 130 of
-row 3 for X and bit 177 + 130 - 112 = 195 of the Z row for Z. An X load
-takes nothing from its basis row above the spill field.
+row 3 for X and bit 177 + 130 - 112 = 195 of the Z row for Z. Row 3 holds
+every X flag, so an X layer uses nothing of its basis row above the spill
+field.
 
 The window manager checker adds these properties for the load path.
 
