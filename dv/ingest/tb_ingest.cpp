@@ -34,8 +34,10 @@ struct Format {
   int distance = 17;
   bool erasure = false;
   int streams = 0;  // count minus one
+  bool leak = false;
   bool operator==(const Format& other) const {
-    return distance == other.distance && erasure == other.erasure && streams == other.streams;
+    return distance == other.distance && erasure == other.erasure && streams == other.streams &&
+           leak == other.leak;
   }
 };
 
@@ -43,7 +45,18 @@ int section_bits(int d) { return (d * d - 1) / 2; }
 int section_words(int d) { return (section_bits(d) + 63) / 64; }
 int erasure_words(int d) { return (d * d + 63) / 64; }
 int packet_words(const Format& f) {
+  int d = f.distance;
+  return 2 * section_words(d) + (f.erasure ? erasure_words(d) : 0) +
+         (f.leak ? erasure_words(d) + 2 * section_words(d) : 0);
+}
+// First words of the leakage sections: data-qubit, X and Z measure-qubit flags
+int leak_base(const Format& f) {
   return 2 * section_words(f.distance) + (f.erasure ? erasure_words(f.distance) : 0);
+}
+int measure_x_base(const Format& f) { return leak_base(f) + erasure_words(f.distance); }
+int measure_z_base(const Format& f) { return measure_x_base(f) + section_words(f.distance); }
+bool any(const std::vector<uint8_t>& bits) {
+  return std::any_of(bits.begin(), bits.end(), [](uint8_t b) { return b != 0; });
 }
 bool is_large(int d) { return d > 9; }
 
@@ -58,6 +71,7 @@ struct Packet {
   bool final_round = false;
   Format format;  // format the packet was built for
   std::vector<uint8_t> x, z, e;  // raw bits in packet index order
+  std::vector<uint8_t> leak, leak_x, leak_z;  // data and measure-qubit leakage flags
   std::vector<uint64_t> words;
 };
 
@@ -69,6 +83,8 @@ struct Notice {
   int epoch = 0;
   int slot = 0;
   bool large = false;
+  bool leak_round = false;
+  bool leak_format = false;
   std::vector<std::pair<int, Row>> rows;
 };
 
@@ -82,7 +98,10 @@ struct Buffered {
 
 struct StreamModel {
   std::vector<uint8_t> ref_x, ref_z;
+  std::vector<uint8_t> held;  // data-qubit flags of the last accepted round, valid with the reference
   bool ref_valid = false;
+  bool dropped_flags[2] = {false, false};  // a dropped packet with data flags since: overflow, framing
+  bool flags_before_reset = false;
   int used = 0;
   int wptr = 0;
   bool run_open = false;
@@ -119,6 +138,19 @@ struct Scenario {
   double p_format_set = 0.0;  // share of p_set
   double p_cancel = 0.0;      // share of p_set
   bool measure_rate = false;
+  // Leakage flags: random formats may take LEAK, flag densities, share of
+  // LEAK rounds without any flag, and of rounds with every measure qubit flagged
+  bool random_leak = false;
+  double p_leak_data = 0.03;
+  double p_leak_measure = 0.03;
+  double p_quiet = 0.3;
+  double p_all_measure = 0.0;
+  bool data_always = false;  // every flagged round has data-qubit flags
+  int reset_between_at = -1;  // one-cycle reset between two rounds
+  // Cases the scenario must meet
+  bool want_held_drops = false;
+  bool want_held_clears = false;
+  bool want_or_terms = false;
 };
 
 class Bench {
@@ -179,6 +211,18 @@ class Bench {
   int next_switch_ = 0;
   uint64_t busy_cycles_ = 0;
 
+  // Leakage flag cases met
+  int leak_pulses_ = 0;
+  int leak_quiet_ = 0;
+  int held_after_drop_[2] = {0, 0};
+  int held_cleared_final_ = 0;
+  int held_cleared_mark_ = 0;
+  int held_cleared_reset_ = 0;
+  int or_only_[3] = {0, 0, 0};  // stored bits set by the erasure, own or held term alone
+  int all_measure_rounds_ = 0;
+  int leak_rounds_accepted_ = 0;
+  bool last_final_flagged_[kStreams] = {false, false, false, false};
+
   // Loader and write-back drivers
   struct Read {
     int address;
@@ -220,6 +264,8 @@ class Bench {
   void decide(bool final_round, int stream, bool length_ok);
   std::vector<std::pair<int, Row>> build_rows(int stream, int slot, const Packet& p,
                                               const Format& f);
+  Format random_format();
+  void apply_reset(int cycles, bool offer);
   void plan_release();
   void plan_write_back();
 };
@@ -308,15 +354,22 @@ void Bench::register_write() {
     cancels_++;
   } else if (kind < sc_.p_cancel + sc_.p_format_set) {
     Format f = active_;
-    while (f == active_) {
-      f.distance = 3 + 2 * pick(8);
-      f.erasure = pick(2);
-      f.streams = f.distance > 9 ? 0 : pick(4);
-    }
+    while (f == active_) f = random_format();
     offer_set(f, in_use);
   } else {
     offer_set(active_, in_use);
   }
+}
+
+// LEAK is drawn only where the scenario asks, so that the draws of the other
+// scenarios stay as they were before the leakage flags.
+Format Bench::random_format() {
+  Format f;
+  f.distance = 3 + 2 * pick(8);
+  f.erasure = pick(2);
+  f.streams = f.distance > 9 ? 0 : pick(4);
+  if (sc_.random_leak) f.leak = pick(2);
+  return f;
 }
 
 Packet Bench::make_packet() {
@@ -359,6 +412,25 @@ Packet Bench::make_packet() {
     p.e.resize(d * d);
     for (int k = 0; k < d * d; ++k) p.e[k] = uniform() < 0.1;
   }
+  if (f.leak) {
+    p.leak.assign(d * d, 0);
+    p.leak_x.assign(sb, 0);
+    p.leak_z.assign(sb, 0);
+    double roll = uniform();
+    if (roll < sc_.p_all_measure) {
+      p.leak_x.assign(sb, 1);
+      p.leak_z.assign(sb, 1);
+      for (int k = 0; k < d * d; ++k) p.leak[k] = uniform() < sc_.p_leak_data;
+    } else if (roll >= sc_.p_all_measure + sc_.p_quiet) {
+      // Now and then a single kind of flag, so that each one alone is seen to count
+      int kinds = pick(4) | (sc_.data_always ? 1 : 0);
+      for (int k = 0; k < d * d; ++k) p.leak[k] = (kinds & 1) && uniform() < sc_.p_leak_data;
+      for (int k = 0; k < sb; ++k) {
+        p.leak_x[k] = (kinds >= 2) && uniform() < sc_.p_leak_measure;
+        p.leak_z[k] = (kinds == 0 || kinds == 3) && uniform() < sc_.p_leak_measure;
+      }
+    }
+  }
   int sw = section_words(d);
   int total = packet_words(f);
   p.words.assign(total, 0);
@@ -375,6 +447,13 @@ Packet Bench::make_packet() {
   }
   if (f.erasure) {
     for (int k = 0; k < d * d; ++k) put(2 * sw, k, p.e[k]);
+  }
+  if (f.leak) {
+    for (int k = 0; k < d * d; ++k) put(leak_base(f), k, p.leak[k]);
+    for (int k = 0; k < sb; ++k) {
+      put(measure_x_base(f), k, p.leak_x[k]);
+      put(measure_z_base(f), k, p.leak_z[k]);
+    }
   }
   if (uniform() < sc_.p_short && total > 1) p.words.pop_back();
   else if (uniform() < sc_.p_long) {
@@ -404,6 +483,19 @@ Packet reframe(const Packet& built, const Format& f) {
     p.e.resize(d * d);
     for (int k = 0; k < d * d; ++k) p.e[k] = bit(2 * sw, k);
   }
+  p.leak.clear();
+  p.leak_x.clear();
+  p.leak_z.clear();
+  if (f.leak) {
+    p.leak.resize(d * d);
+    p.leak_x.resize(sb);
+    p.leak_z.resize(sb);
+    for (int k = 0; k < d * d; ++k) p.leak[k] = bit(leak_base(f), k);
+    for (int k = 0; k < sb; ++k) {
+      p.leak_x[k] = bit(measure_x_base(f), k);
+      p.leak_z[k] = bit(measure_z_base(f), k);
+    }
+  }
   return p;
 }
 
@@ -418,6 +510,24 @@ std::vector<std::pair<int, Row>> Bench::build_rows(int stream, int slot, const P
     ex[k] = p.x[k] ^ (s.ref_valid ? s.ref_x[k] : 0);
     ez[k] = p.z[k] ^ (s.ref_valid ? s.ref_z[k] : 0);
   }
+  // Stored flags: the erasure flags, the round's own data-qubit flags and the
+  // flags held from the stream's previous accepted round
+  std::vector<uint8_t> stored(d * d, 0);
+  for (int k = 0; k < d * d; ++k) {
+    bool erased = f.erasure && p.e[k];
+    bool own = f.leak && p.leak[k];
+    bool held = s.ref_valid && !s.held.empty() && s.held[k];
+    stored[k] = erased || own || held;
+    if (erased && !own && !held) or_only_[0]++;
+    if (!erased && own && !held) or_only_[1]++;
+    if (!erased && !own && held) or_only_[2]++;
+  }
+  bool flags = f.erasure || f.leak;
+  std::vector<uint8_t> mx(section_bits(d), 0), mz(section_bits(d), 0);
+  if (f.leak) {
+    mx = p.leak_x;
+    mz = p.leak_z;
+  }
   std::vector<std::pair<int, Row>> rows;
   if (!is_large(d)) {
     Row row{};
@@ -425,31 +535,37 @@ std::vector<std::pair<int, Row>> Bench::build_rows(int stream, int slot, const P
       for (int m = 0; m < h; ++m) {
         set_bit(row, 0 + 4 * r + m, ex[r * h + m]);
         set_bit(row, 40 + 4 * r + m, ez[r * h + m]);
+        set_bit(row, 161 + 4 * r + m, mx[r * h + m]);
+        set_bit(row, 201 + 4 * r + m, mz[r * h + m]);
       }
     }
-    if (f.erasure) {
+    if (flags) {
       for (int a = 0; a < d; ++a)
-        for (int b = 0; b < d; ++b) set_bit(row, 80 + 9 * a + b, p.e[a * d + b]);
+        for (int b = 0; b < d; ++b) set_bit(row, 80 + 9 * a + b, stored[a * d + b]);
     }
     rows.push_back({64 * stream + slot, row});
   } else {
     Row rx{}, rz{}, re0{}, re1{};
     for (int r = 0; r <= d; ++r) {
       for (int m = 0; m < h; ++m) {
-        set_bit(rx, 8 * r + m, ex[r * h + m]);
-        set_bit(rz, 8 * r + m, ez[r * h + m]);
+        int t = 8 * r + m;
+        set_bit(rx, t, ex[r * h + m]);
+        set_bit(rz, t, ez[r * h + m]);
+        set_bit(re1, t, mx[r * h + m]);
+        if (t < 112) set_bit(re1, 144 + t, mz[r * h + m]);
+        else set_bit(rz, 177 + t - 112, mz[r * h + m]);
       }
     }
-    // Positions past 255 sit above the events of both basis rows, and row 3 stays zero.
-    if (f.erasure) {
+    // Positions past 255 sit above the events of both basis rows.
+    if (flags) {
       for (int a = 0; a < d; ++a) {
         for (int b = 0; b < d; ++b) {
           int n = 17 * a + b;
           if (n < 256) {
-            set_bit(re0, n, p.e[a * d + b]);
+            set_bit(re0, n, stored[a * d + b]);
           } else {
-            set_bit(rx, kTiles + n - 256, p.e[a * d + b]);
-            set_bit(rz, kTiles + n - 256, p.e[a * d + b]);
+            set_bit(rx, kTiles + n - 256, stored[a * d + b]);
+            set_bit(rz, kTiles + n - 256, stored[a * d + b]);
           }
         }
       }
@@ -487,12 +603,32 @@ void Bench::decide(bool final_round, int stream, bool length_ok) {
     n.slot = s.wptr;
     n.large = is_large(f.distance);
     n.rows = build_rows(stream, s.wptr, seen, f);
+    n.leak_format = f.leak;
+    n.leak_round = f.leak && (any(seen.leak) || any(seen.leak_x) || any(seen.leak_z));
+    if (n.leak_round) leak_rounds_accepted_++;
+    if (f.leak && n.large && any(seen.leak_x) &&
+        std::all_of(seen.leak_x.begin(), seen.leak_x.end(), [](uint8_t b) { return b; }) &&
+        std::all_of(seen.leak_z.begin(), seen.leak_z.end(), [](uint8_t b) { return b; })) {
+      bool spill = false;
+      for (int bit = kTiles; bit < kTiles + 33; ++bit) spill = spill || get_bit(n.rows[0].second, bit);
+      if (spill) all_measure_rounds_++;
+    }
+    bool held_any = s.ref_valid && any(s.held);
+    for (int kind = 0; kind < 2; ++kind) {
+      if (held_any && s.dropped_flags[kind]) held_after_drop_[kind]++;
+      s.dropped_flags[kind] = false;
+    }
+    if (last_final_flagged_[stream]) held_cleared_final_++;
+    if (s.flags_before_reset) held_cleared_reset_++;
+    last_final_flagged_[stream] = final_round && f.leak && any(seen.leak);
+    s.flags_before_reset = false;
     expected_notices_.push_back(n);
     s.wptr = (s.wptr + 1) % kSlots;
     s.used++;
     s.seq++;
     s.ref_x = seen.x;
     s.ref_z = seen.z;
+    s.held = f.leak ? seen.leak : std::vector<uint8_t>(f.distance * f.distance, 0);
     s.ref_valid = !final_round;
     s.run_open = !final_round;
   } else if (final_round && stream_ok) {
@@ -500,11 +636,15 @@ void Bench::decide(bool final_round, int stream, bool length_ok) {
     n.mark = true;
     n.stream = stream;
     expected_notices_.push_back(n);
+    if (s.ref_valid && any(s.held)) held_cleared_mark_++;
     s.ref_valid = false;
     s.run_open = false;
   } else if (overflow) {
     s.run_open = true;
   }
+  // A dropped packet with data-qubit flags, whose flags must not reach the next round
+  if ((framing || overflow) && stream_ok && f.leak && any(packet_.leak))
+    s.dropped_flags[framing ? 1 : 0] = true;
 }
 
 void Bench::plan_release() {
@@ -556,11 +696,7 @@ void Bench::drive() {
     if (sc_.switch_every > 0 && packets_started_ >= next_switch_ && !pend_valid_) {
       // A new set replaces any earlier one; every format is picked at random.
       next_switch_ = packets_started_ + sc_.switch_every;
-      Format f;
-      f.distance = 3 + 2 * pick(8);
-      f.erasure = pick(2);
-      f.streams = f.distance > 9 ? 0 : pick(4);
-      offer_set(f, in_use);
+      offer_set(random_format(), in_use);
     }
     // Stream 1's rounds drain before each set, and only the round of epoch 0
     // on stream 0 stays in use.
@@ -572,7 +708,11 @@ void Bench::drive() {
         offer_set(active_, in_use);
       }
     }
-    if (draining || (!sc_.measure_rate && uniform() < sc_.p_gap)) {
+    // Before the reset between rounds, the flagged round drains first.
+    bool reset_wait = sc_.reset_between_at >= 0 && !reset_done_ &&
+                      packets_started_ >= sc_.reset_between_at && streams_[0].ref_valid &&
+                      any(streams_[0].held);
+    if (draining || reset_wait || (!sc_.measure_rate && uniform() < sc_.p_gap)) {
       tvalid_ = false;
     } else {
       set_wm_use(uniform() < sc_.p_epoch_busy);
@@ -614,12 +754,14 @@ void Bench::drive() {
   // Register block stand-in
   top_->fmt_distance = active_.distance;
   top_->fmt_erasure = active_.erasure;
+  top_->fmt_leak = active_.leak;
   top_->fmt_streams = active_.streams;
   top_->fmt_epoch = epoch_;
   top_->pend_valid = pend_valid_;
   top_->pend_format = pend_format_;
   top_->pend_distance = pending_.distance;
   top_->pend_erasure = pending_.erasure;
+  top_->pend_leak = pending_.leak;
   top_->pend_streams = pending_.streams;
   top_->epoch_free = epoch_free_;
   top_->epoch_next = epoch_next_;
@@ -677,6 +819,7 @@ void Bench::observe() {
     }
   }
   CHECK(!(top_->rnd_valid && top_->eor_mark_valid), "notice and end mark together");
+  CHECK(!top_->leak_round || top_->rnd_valid, "leak_round without a round notice");
   if (top_->rnd_valid || top_->eor_mark_valid) {
     CHECK(!expected_notices_.empty(), "unexpected %s", top_->rnd_valid ? "round notice" : "end mark");
     if (!expected_notices_.empty()) {
@@ -689,6 +832,10 @@ void Bench::observe() {
         CHECK(top_->rnd_eor == n.eor, "notice eor %d, expected %d", top_->rnd_eor, n.eor);
         CHECK(top_->rnd_epoch == n.epoch, "notice epoch %d, expected %d", top_->rnd_epoch,
               n.epoch);
+        CHECK(top_->leak_round == n.leak_round, "leak_round %d, expected %d (stream %d)",
+              top_->leak_round, n.leak_round, n.stream);
+        if (n.leak_round) leak_pulses_++;
+        else if (n.leak_format) leak_quiet_++;
         if (!n.mark) {
           Buffered b;
           b.slot = n.slot;
@@ -841,6 +988,30 @@ void Bench::observe() {
   }
 }
 
+// Reset for some cycles, with or without a beat offered. The held flags of the
+// round before must not reach the round after.
+void Bench::apply_reset(int cycles, bool offer) {
+  top_->rst_n = 0;
+  for (int i = 0; i < cycles; ++i) {
+    top_->s_axis_tvalid = offer;
+    top_->clk = 0;
+    top_->eval();
+    CHECK(!top_->s_axis_tready, "tready high in reset");
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+  }
+  bool flagged[kStreams];
+  for (int i = 0; i < kStreams; ++i) flagged[i] = streams_[i].ref_valid && any(streams_[i].held);
+  reset_model();
+  for (int i = 0; i < kStreams; ++i) {
+    streams_[i].flags_before_reset = flagged[i];
+    last_final_flagged_[i] = false;
+  }
+  top_->rst_n = 1;
+  reset_done_ = true;
+}
+
 void Bench::tick() {
   top_->clk = 0;
   top_->eval();
@@ -899,26 +1070,25 @@ int Bench::run() {
         beat_index_ > 0) {
       // Reset in mid-packet: the packet is abandoned and a new one starts at once.
       reset_pending = false;
-      top_->rst_n = 0;
-      for (int i = 0; i < 3; ++i) {
-        top_->s_axis_tvalid = 1;
-        top_->clk = 0;
-        top_->eval();
-        CHECK(!top_->s_axis_tready, "tready high in reset");
-        top_->clk = 1;
-        top_->eval();
-        ++cycle;
-      }
-      reset_model();
-      top_->rst_n = 1;
+      apply_reset(3, true);
       packets_done_++;
-      reset_done_ = true;
       // Force the first beat of the next packet into the first cycle after reset.
       double gap = sc_.p_gap;
       sc_.p_gap = 0.0;
       drive();
       sc_.p_gap = gap;
       CHECK(top_->s_axis_tvalid, "no beat offered after reset");
+      tick();
+      continue;
+    }
+    if (sc_.reset_between_at >= 0 && !reset_done_ && packets_started_ >= sc_.reset_between_at &&
+        !have_packet_ && expected_notices_.empty() && expected_drops_.empty() &&
+        streams_[0].ref_valid && any(streams_[0].held)) {
+      apply_reset(1, false);
+      double gap = sc_.p_gap;
+      sc_.p_gap = 0.0;
+      drive();
+      sc_.p_gap = gap;
       tick();
       continue;
     }
@@ -936,7 +1106,29 @@ int Bench::run() {
     double bound = std::max(beats, is_large(sc_.format.distance) ? 8 : 2) + 0.5;
     CHECK(per_packet <= bound, "input rate %.2f cycles per round, bound %.1f", per_packet, bound);
   }
-  if (sc_.reset_at_packet >= 0) CHECK(reset_done_, "reset was never applied");
+  if (sc_.reset_at_packet >= 0 || sc_.reset_between_at >= 0)
+    CHECK(reset_done_, "reset was never applied");
+  bool leak_run = sc_.format.leak || sc_.switch_to.leak || sc_.random_leak;
+  if (leak_run) {
+    CHECK(leak_pulses_ > 0 && leak_rounds_accepted_ > 0, "no leak_round pulse");
+    if (sc_.p_quiet > 0.0) CHECK(leak_quiet_ > 0, "no LEAK round without flags");
+  }
+  if (sc_.want_held_drops)
+    CHECK(held_after_drop_[0] > 0 && held_after_drop_[1] > 0,
+          "held flags across a dropped flagged round: %d after overflow, %d after framing",
+          held_after_drop_[0], held_after_drop_[1]);
+  if (sc_.want_held_clears)
+    CHECK(held_cleared_final_ > 0 && held_cleared_mark_ > 0,
+          "held flags cleared: %d after a final round, %d by a dropped final packet",
+          held_cleared_final_, held_cleared_mark_);
+  if (sc_.reset_between_at >= 0)
+    CHECK(held_cleared_reset_ > 0, "no round after a reset that followed a flagged round");
+  if (sc_.want_or_terms)
+    CHECK(or_only_[0] > 0 && or_only_[1] > 0 && or_only_[2] > 0,
+          "stored bits from one term alone: %d erasure, %d own, %d held", or_only_[0],
+          or_only_[1], or_only_[2]);
+  if (sc_.p_all_measure > 0.0 && sc_.format.distance == 17)
+    CHECK(all_measure_rounds_ > 0, "no round with every measure qubit flagged and spilled flags");
   if (sc_.switch_every > 0) CHECK(switches_ >= 8, "only %d epoch openings", switches_);
   if (sc_.p_set > 0.0) {
     CHECK(in_place_opens_ >= 10 && in_place_opens_runs_open_ > 0,
@@ -972,6 +1164,13 @@ int Bench::run() {
               "%llu cycles\n",
               sc_.name.c_str(), packets_done_, outcomes_[0], outcomes_[1], outcomes_[2], marks_,
               wb_done_count_, (unsigned long long)(cycle - start));
+  if (leak_run)
+    std::printf("  %s: %d leak_round pulses, %d LEAK rounds without flags, held flags across "
+                "%d overflow and %d framing drops, cleared by %d final rounds, %d marks and %d "
+                "resets, stored bits from one term %d/%d/%d, %d rounds all measure qubits\n",
+                sc_.name.c_str(), leak_pulses_, leak_quiet_, held_after_drop_[0],
+                held_after_drop_[1], held_cleared_final_, held_cleared_mark_, held_cleared_reset_,
+                or_only_[0], or_only_[1], or_only_[2], all_measure_rounds_);
   if (switches_ || sets_refused_ || cancels_)
     std::printf("  %s: %d openings (%d in place, %d of them with a run open, %d format), "
                 "%d sets refused, %d cancels, %d sets mid-packet, %d in a first-beat cycle\n",
@@ -1183,6 +1382,115 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.name = "rate d" + std::to_string(d);
     s.format = Format{d, true, d > 9 ? 0 : 3};
     s.packets = 200;
+    s.p_final = 0.0;
+    s.p_release = 1.0;
+    s.measure_rate = true;
+    add(s);
+  }
+
+  // Leakage flags. Scenarios are added after the others, so that those keep
+  // their seeds.
+  auto leak = [&](const std::string& name, Format format, int packets) {
+    Scenario s;
+    s.name = "leak " + name;
+    s.format = format;
+    s.format.leak = true;
+    s.packets = packets;
+    return s;
+  };
+  for (int d = 3; d <= 17; d += 2) {
+    for (int erasure = 0; erasure < 2; ++erasure) {
+      Scenario s = leak("d" + std::to_string(d) + (erasure ? " erasure" : ""),
+                        Format{d, erasure != 0, d > 9 ? 0 : 3}, 150);
+      s.p_wb = 0.05;
+      s.p_final = 0.15;
+      s.p_short = 0.05;
+      s.p_long = 0.05;
+      s.want_or_terms = erasure != 0;
+      add(s);
+    }
+  }
+  // Flagged rounds dropped for overflow and framing between accepted ones,
+  // with no final rounds and releases held until every stream has overflowed;
+  // then final rounds and dropped final packets
+  const Format d5{5, true, 0}, d9{9, false, 3}, d17{17, true, 0};
+  for (const Format& f : {d5, d17, d9}) {
+    Scenario s = leak("held flags across drops d" + std::to_string(f.distance), f,
+                      f.streams ? 900 : 300);
+    s.hold_release_until = f.streams ? 300 : 100;
+    s.p_release = f.streams ? 0.3 : 0.1;
+    s.p_final = 0.0;
+    s.p_short = f.streams ? 0.05 : 0.1;
+    s.p_long = s.p_short;
+    s.p_bad_stream = f.streams ? 0.03 : 0.0;
+    s.p_leak_data = f.streams ? 0.1 : 0.2;
+    s.p_quiet = 0.0;
+    s.data_always = true;
+    s.want_held_drops = true;
+    add(s);
+  }
+  for (const Format& f : {d5, d17}) {
+    Scenario s = leak("held flags cleared d" + std::to_string(f.distance), f, 400);
+    s.p_final = 0.15;
+    s.p_short = 0.1;
+    s.p_long = 0.1;
+    s.p_leak_data = 0.2;
+    s.p_quiet = 0.1;
+    s.want_held_clears = true;
+    add(s);
+  }
+  for (int d : {9, 17}) {
+    Scenario s = leak("reset between rounds d" + std::to_string(d), Format{d, true, 0}, 60);
+    s.p_final = 0.0;
+    s.p_leak_data = 0.3;
+    s.p_quiet = 0.0;
+    s.reset_between_at = 20;
+    add(s);
+  }
+  // Every measure qubit of both bases flagged, the last 32 Z stabilizers
+  // included, with erasure flags past position 255 and write-backs
+  for (int d : {17, 9}) {
+    Scenario s = leak("every measure qubit d" + std::to_string(d),
+                      Format{d, true, d > 9 ? 0 : 3}, d > 9 ? 150 : 200);
+    s.full_load = d > 9;
+    s.p_wb = d > 9 ? 0.5 : 0.3;
+    s.p_gap = d > 9 ? 0.0 : s.p_gap;
+    s.p_all_measure = 0.5;
+    s.p_quiet = 0.2;
+    add(s);
+  }
+  // LEAK on and off at the format switch
+  for (int on = 1; on >= 0; --on) {
+    Scenario s;
+    s.name = on ? "switch to leak" : "switch from leak to d17";
+    s.format = on ? Format{9, true, 1, false} : Format{7, false, 3, true};
+    s.packets = on ? 300 : 200;
+    s.p_final = 0.05;
+    s.p_final_pending = on ? 0.03 : 0.2;
+    s.switch_at_packet = 60;
+    s.switch_to = on ? Format{9, true, 1, true} : Format{17, true, 0, false};
+    add(s);
+  }
+  // Random sets, LEAK included
+  for (int mixed = 0; mixed < 2; ++mixed) {
+    Scenario s = leak(mixed ? "mixed sets" : "epoch cycling", Format{mixed ? 7 : 9, true, 3}, 800);
+    s.random_leak = true;
+    s.p_final = mixed ? 0.15 : 0.1;
+    s.p_epoch_busy = 0.2;
+    s.p_short = 0.02;
+    s.p_bad_stream = 0.02;
+    if (mixed) {
+      s.p_final_pending = 0.3;
+      s.p_set = 0.02;
+      s.p_format_set = 0.3;
+      s.p_cancel = 0.1;
+    } else {
+      s.switch_every = 40;
+    }
+    add(s);
+  }
+  for (int d : {3, 9, 17}) {
+    Scenario s = leak("rate d" + std::to_string(d), Format{d, true, d > 9 ? 0 : 3}, 200);
     s.p_final = 0.0;
     s.p_release = 1.0;
     s.measure_rate = true;

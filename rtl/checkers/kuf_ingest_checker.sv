@@ -5,7 +5,10 @@
 module kuf_ingest_checker #(
     parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
     parameter USED_W       = 7,
-    parameter SLOT_INDEX_W = 6
+    parameter SLOT_INDEX_W = 6,
+    parameter TILES        = `KUF_TILES,
+    parameter DATA_BITS    = `KUF_DATA_BITS,
+    parameter SMALL_HELD_W = `KUF_SMALL_DATA_BITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +32,7 @@ module kuf_ingest_checker #(
     input logic [                 `KUF_BUF_DATA_W-1:0] bw_data,
     input logic                                        bw_ready,
     input logic                                        rnd_valid,
+    input logic                                        leak_round,
     input logic                                        eor_mark_valid,
     input logic                                        drop_overflow,
     input logic                                        drop_framing,
@@ -46,7 +50,22 @@ module kuf_ingest_checker #(
     input logic                           write_full_reg,
     input logic                           write_round_reg,
     input logic                           write_large_reg,
-    input logic                           write_finish
+    input logic                           write_finish,
+
+    input logic [                              4:0] beat_reg,
+    input logic                                     hold_round_reg,
+    input logic                                     hold_erasure_reg,
+    input logic                                     hold_leak_reg,
+    input logic [                  `KUF_DIST_W-1:0] hold_distance_reg,
+    input logic                                     hold_ref_valid,
+    input logic [                    DATA_BITS-1:0] e_packet,
+    input logic [                    DATA_BITS-1:0] leak_data,
+    input logic [                    DATA_BITS-1:0] flag_packet,
+    input logic [                    DATA_BITS-1:0] held_select,
+    input logic [                    DATA_BITS-1:0] held_large_reg,
+    input logic [(`KUF_STREAMS-1)*SMALL_HELD_W-1:0] held_small_reg,
+    input logic                                     write_fresh_reg,
+    input logic [                              1:0] write_row_reg
 );
 
   // Input handshake holds (the sender's duty)
@@ -156,6 +175,102 @@ module kuf_ingest_checker #(
       write_finish && write_round_reg
   ));
 
+  // Leakage flags. The held flags change only at a round's hand-over and
+  // count only while the stream's reference is valid.
+  logic hand_over;
+  assign hand_over = transfer && hold_round_reg;
+
+  a_held_at_hand_over :
+  assert property (@(posedge clk) disable iff (!rst_n) !hand_over |=> $stable(
+      {held_large_reg, held_small_reg}
+  ));
+
+  a_held_invalid_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_over && !hold_ref_valid |->
+      (flag_packet & ~leak_data & ~(hold_erasure_reg ? e_packet : '0)) == '0);
+
+  a_flags_or :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_over |-> flag_packet == ((hold_erasure_reg ? e_packet : '0) | leak_data |
+      (hold_ref_valid ? held_select : '0)));
+
+  a_leak_off_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_leak_reg |-> leak_data == '0);
+
+  // The shared tile muxes map the measure-qubit flags in the cycle after a
+  // hand-over, which is never another round's hand-over
+  a_fresh_not_hand_over :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fresh_reg |-> !hand_over);
+
+  a_fresh_distance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_fresh_reg |-> hold_distance_reg == $past(
+      hold_distance_reg
+  ));
+
+  a_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_reg <= 5'd22);
+
+  // LEAK of the round in the writer
+  logic writer_leak_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) writer_leak_reg <= 1'b0;
+    else if (transfer) writer_leak_reg <= hold_leak_reg;
+  end
+
+  a_measure_off_small :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && !write_large_reg && !writer_leak_reg |->
+      bw_data[`KUF_SMALL_MX_LSB+:2*`KUF_SMALL_ROWS*`KUF_SMALL_SLOTS] == '0);
+
+  a_measure_off_row3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && write_large_reg && !writer_leak_reg && write_row_reg == `KUF_LARGE_ROW_M |->
+      bw_data == '0);
+
+  a_measure_off_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && write_large_reg && !writer_leak_reg && write_row_reg == `KUF_LARGE_ROW_Z |->
+      bw_data[`KUF_BUF_DATA_W-1:`KUF_LARGE_MZ_TAIL_LSB] == '0);
+
+  a_leak_round_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) leak_round |-> rnd_valid);
+
+  a_leak_round_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) leak_round |-> $past(writer_leak_reg));
+
+  c_leak_round :
+  cover property (@(posedge clk) disable iff (!rst_n) leak_round);
+
+  c_leak_round_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) rnd_valid && !leak_round && $past(
+      writer_leak_reg
+  ));
+
+  c_held_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) hand_over && hold_ref_valid && |held_select);
+
+  c_held_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) hand_over && !hold_ref_valid && |held_select);
+
+  c_fresh_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_fresh_reg && bw_valid && bw_ready && !write_large_reg);
+
+  c_fresh_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) write_fresh_reg && transfer && !hold_round_reg);
+
+  c_z_tail_and_spill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && bw_ready && write_large_reg && write_row_reg == `KUF_LARGE_ROW_Z &&
+      |bw_data[`KUF_BUF_DATA_W-1:`KUF_LARGE_MZ_TAIL_LSB] &&
+      |bw_data[`KUF_LARGE_MZ_TAIL_LSB-1:TILES]);
+
+  c_longest_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && s_axis_tlast && beat_reg == 5'd21 && accept);
+
   always_comb begin
     if (!rst_n) begin
       a_reset_ready : assert (!s_axis_tready);
@@ -167,44 +282,62 @@ endmodule
 bind kuf_ingest kuf_ingest_checker #(
     .MAX_WINDOW  (MAX_WINDOW),
     .USED_W      (USED_W),
-    .SLOT_INDEX_W(SLOT_INDEX_W)
+    .SLOT_INDEX_W(SLOT_INDEX_W),
+    .TILES       (TILES),
+    .DATA_BITS   (DATA_BITS),
+    .SMALL_HELD_W(SMALL_HELD_W)
 ) u_ingest_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_axis_tdata    (s_axis_tdata),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tlast    (s_axis_tlast),
-    .s_axis_tid      (s_axis_tid),
-    .s_axis_tuser    (s_axis_tuser),
-    .epoch_open      (epoch_open),
-    .pend_valid      (pend_valid),
-    .pend_format     (pend_format),
-    .epoch_free      (epoch_free),
-    .epoch_next      (epoch_next),
-    .packet_start    (packet_start),
-    .fmt_epoch       (fmt_epoch),
-    .ingest_epoch_use(ingest_epoch_use),
-    .bw_valid        (bw_valid),
-    .bw_addr         (bw_addr),
-    .bw_data         (bw_data),
-    .bw_ready        (bw_ready),
-    .rnd_valid       (rnd_valid),
-    .eor_mark_valid  (eor_mark_valid),
-    .drop_overflow   (drop_overflow),
-    .drop_framing    (drop_framing),
-    .first_beat      (first_beat),
-    .pkt_epoch_reg   (pkt_epoch_reg),
-    .run_open_reg    (run_open_reg),
-    .accept          (accept),
-    .overflow        (overflow),
-    .framing         (framing),
-    .beat_stream     (beat_stream),
-    .used_reg        (used_reg),
-    .hold_full_reg   (hold_full_reg),
-    .transfer        (transfer),
-    .write_full_reg  (write_full_reg),
-    .write_round_reg (write_round_reg),
-    .write_large_reg (write_large_reg),
-    .write_finish    (write_finish)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_tdata     (s_axis_tdata),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tready    (s_axis_tready),
+    .s_axis_tlast     (s_axis_tlast),
+    .s_axis_tid       (s_axis_tid),
+    .s_axis_tuser     (s_axis_tuser),
+    .epoch_open       (epoch_open),
+    .pend_valid       (pend_valid),
+    .pend_format      (pend_format),
+    .epoch_free       (epoch_free),
+    .epoch_next       (epoch_next),
+    .packet_start     (packet_start),
+    .fmt_epoch        (fmt_epoch),
+    .ingest_epoch_use (ingest_epoch_use),
+    .bw_valid         (bw_valid),
+    .bw_addr          (bw_addr),
+    .bw_data          (bw_data),
+    .bw_ready         (bw_ready),
+    .rnd_valid        (rnd_valid),
+    .leak_round       (leak_round),
+    .eor_mark_valid   (eor_mark_valid),
+    .drop_overflow    (drop_overflow),
+    .drop_framing     (drop_framing),
+    .first_beat       (first_beat),
+    .pkt_epoch_reg    (pkt_epoch_reg),
+    .run_open_reg     (run_open_reg),
+    .accept           (accept),
+    .overflow         (overflow),
+    .framing          (framing),
+    .beat_stream      (beat_stream),
+    .used_reg         (used_reg),
+    .hold_full_reg    (hold_full_reg),
+    .transfer         (transfer),
+    .write_full_reg   (write_full_reg),
+    .write_round_reg  (write_round_reg),
+    .write_large_reg  (write_large_reg),
+    .write_finish     (write_finish),
+    .beat_reg         (beat_reg),
+    .hold_round_reg   (hold_round_reg),
+    .hold_erasure_reg (hold_erasure_reg),
+    .hold_leak_reg    (hold_leak_reg),
+    .hold_distance_reg(hold_distance_reg),
+    .hold_ref_valid   (hold_ref_valid),
+    .e_packet         (e_section_reg[DATA_BITS-1:0]),
+    .leak_data        (leak_data),
+    .flag_packet      (flag_packet),
+    .held_select      (held_select),
+    .held_large_reg   (held_large_reg),
+    .held_small_reg   (held_small_reg),
+    .write_fresh_reg  (write_fresh_reg),
+    .write_row_reg    (write_row_reg)
 );
