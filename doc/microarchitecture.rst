@@ -947,10 +947,10 @@ Ingest
 ------
 
 ``kuf_ingest`` takes the ``s_axis_`` port, the current framing format from
-the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_streams``,
-``fmt_epoch``), the pending set (``pend_valid``, ``pend_format``,
-``pend_distance``, ``pend_erasure``, ``pend_streams``), ``epoch_free`` and
-``epoch_next``. It pulses ``packet_start`` in every cycle a first beat is
+the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_leak``,
+``fmt_streams``, ``fmt_epoch``), the pending set (``pend_valid``,
+``pend_format``, ``pend_distance``, ``pend_erasure``, ``pend_leak``,
+``pend_streams``), ``epoch_free`` and ``epoch_next``. It pulses ``packet_start`` in every cycle a first beat is
 accepted, and ``epoch_open`` in such a cycle while a set is pending: for a
 set without a format change at any first beat, and for a set with one at the
 first packet after every stream's last round was final, once some epoch is
@@ -958,29 +958,50 @@ free, framing that packet with the pending format. The packet carries the
 new epoch in entry ``epoch_next``. ``ingest_epoch_use[EPOCHS]`` shows the epochs
 carried by rounds inside ingest, from the cycle after their first beat was
 accepted up to and including the cycle of their round notice, or until they
-are dropped. It drives the buffer write port, the round notices,
-the end marks, ``drop_overflow`` and ``drop_framing`` pulses, and takes the
-release pulses. ``rel_count`` is ``LAYER_W`` wide. ``kuf_ingest_path`` joins
+are dropped. It drives the buffer write port, the round notices with
+``leak_round``, the end marks, ``drop_overflow`` and ``drop_framing`` pulses,
+and takes the release pulses. ``rel_count`` is ``LAYER_W`` wide. ``kuf_ingest_path`` joins
 ``kuf_ingest`` and ``kuf_syndrome_buffer`` through the row write port and is
 the top of the ``kuf_ingest`` build.
 
 A packet passes three stages. The beats are collected into section registers
-(three words each for X and Z, five for erasures), using the format chosen at
-the first beat. On the TLAST beat the round is judged, and an accepted round
-or the end mark of a dropped final packet moves to a one-entry holding stage.
-When the row writer is free, the holding stage hands the round over, and in
-that cycle the sections are mapped to tile order and XORed with the stream's
-reference. The writer then offers one row (small codes) or four rows (large
-codes, with no erasure flags when erasure is off) to the buffer, and the round
-notice follows. Because references are updated at the hand-over and cleared
-at the judgement, and marks travel through the same stages as rounds, every
-stream sees its notices, marks and references in packet order.
+(three words each for the X and Z events and for the X and Z measure-qubit
+flags, five each for the erasure and the data-qubit flags), using the format
+chosen at the first beat. On the TLAST beat the round is judged, and an
+accepted round or the end mark of a dropped final packet moves to a
+one-entry holding stage. When the row writer is free, the holding stage hands
+the round over, and in that cycle the sections are mapped to tile order and
+XORed with the stream's reference. The writer then offers one row (small
+codes) or four rows (large codes, with no flags in rows 2 and 3 when erasure
+and LEAK are off) to the buffer, and the round notice follows. Because
+references are updated at the hand-over and cleared at the judgement, and
+marks travel through the same stages as rounds, every stream sees its
+notices, marks and references in packet order.
+
+The stored flags are formed at the hand-over in packet order, as the OR of
+the erasure section (with erasure on), the round's data-qubit flags inside
+the code (with LEAK on) and the stream's held flags while its reference is
+valid, and then mapped once to positions ``17a + b``. The held flags are
+kept in packet order too, so they need no mapping of their own, and the same
+hand-over writes the round's own data-qubit flags into them. For example, a
+distance-5 stream whose round 7 flags data qubit (1, 2) stores that flag
+with round 7 and with its next accepted round, and if round 8 is dropped for
+overflow, round 9 takes it instead.
+
+The measure-qubit flags go through the same tile muxes as the events, one
+cycle later. The cycle after a round's hand-over is never another round's
+hand-over, because every valid packet has at least two beats, so we switch
+the mux inputs from the event sections to the flag sections for that cycle.
+A small row offered in that cycle takes the flags straight from the muxes,
+and later cycles take them from the writer's registers. With LEAK off the
+muxes never switch and the flag fields are written as zero, so the unit
+behaves exactly as it did before the leakage flags.
 
 .. csv-table::
    :header: Event, Timing
 
    "``drop_overflow``, ``drop_framing``", "the cycle after the TLAST beat"
-   round notice, "the cycle after its last row was accepted by the buffer"
+   "round notice, ``leak_round``", "the cycle after its last row was accepted by the buffer"
    end mark, "in order with the notices, at the earliest three cycles after the TLAST beat"
    "``packet_start``, ``epoch_open``", "combinational, in the cycle the first beat of the packet is taken"
    release, "counted from the next cycle, so a round judged in the cycle of a release still sees the older count"
@@ -1005,8 +1026,11 @@ entry before the one that opens the set.
 
 With beats offered in every cycle, ``test-ingest`` measures 3.04 cycles per
 3-beat round at distance 3, 4.04 per 4-beat round at distance 9 and 11.11 per
-11-beat round at distance 17, all with erasure. Large codes without erasure
-are limited by the four row writes to eight cycles per round.
+11-beat round at distance 17, all with erasure. With erasure and LEAK it
+measures 6.04 per 6-beat round, 8.04 per 8-beat round and 22.11 per 22-beat
+round at the same distances. A large code takes at least eight cycles per
+round for its four row writes, so its packets shorter than eight beats wait
+for the writer.
 
 Peeling engine
 --------------
