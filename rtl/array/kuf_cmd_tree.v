@@ -3,8 +3,9 @@
 // Every tile sees the command, configuration, load and access fields through
 // the same number of registers. Each register drives at most four others, so
 // level l holds ceil(COUNT / 4^l) copies and the tiles hang off level 1.
-// Per-tile lane data (defect bits and the erasure image) has fan-out one or
-// two and only needs the matching delay, so it runs through a plain pipeline.
+// Per-tile lane data (defect and time-erasure bits and the erasure image) has
+// fan-out one or two and only needs the matching delay, so it runs through a
+// plain pipeline.
 
 `include "kuf_defs.vh"
 

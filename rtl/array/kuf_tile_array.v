@@ -33,6 +33,7 @@ module kuf_tile_array #(
     input  wire [        `KUF_LAYER_W-1:0] load_layer,
     input  wire [          ROWS*SLOTS-1:0] load_defect,
     input  wire [(ROWS-1)*(2*SLOTS+1)-1:0] load_erasure,
+    input  wire [          ROWS*SLOTS-1:0] load_time_erasure,
     input  wire                            acc_valid,
     input  wire [       `KUF_ACC_OP_W-1:0] acc_op,
     input  wire [        `KUF_LAYER_W-1:0] acc_layer,
@@ -96,7 +97,7 @@ module kuf_tile_array #(
   localparam F_MIN_MODE = F_ACC_LAYER + `KUF_LAYER_W;
   localparam DATA_W = F_MIN_MODE + 1;
 
-  localparam LANE_W = TILES + DATA_BITS;
+  localparam LANE_W = 2 * TILES + DATA_BITS;
 
   localparam RESP_W = 1 + `KUF_WORD_W + 1 + 3 * PORTS;
   localparam R_WORD = 1;
@@ -144,7 +145,7 @@ module kuf_tile_array #(
         cfg_commit_layers,
         cfg_layers
       }),
-      .s_lane({load_erasure, load_defect}),
+      .s_lane({load_time_erasure, load_erasure, load_defect}),
       .m_valid(tile_valid),
       .m_data(tile_data),
       .m_lane(tile_lane)
@@ -152,6 +153,7 @@ module kuf_tile_array #(
 
   wire [TILES-1:0] lane_defect = tile_lane[TILES-1:0];
   wire [DATA_BITS-1:0] lane_erasure = tile_lane[TILES+:DATA_BITS];
+  wire [TILES-1:0] lane_time_erasure = tile_lane[TILES+DATA_BITS+:TILES];
 
   // Row and column decode
   wire [ROWS-1:0] row_code;
@@ -290,6 +292,7 @@ module kuf_tile_array #(
             .load_layer        (data[F_LOAD_LAYER+:`KUF_LAYER_W]),
             .load_defect       (lane_defect[TILE]),
             .load_erasure      (erasure),
+            .load_time_erasure (lane_time_erasure[TILE]),
             .acc_valid         (valid[V_ACC]),
             .acc_op            (data[F_ACC_OP+:`KUF_ACC_OP_W]),
             .acc_layer         (data[F_ACC_LAYER+:`KUF_LAYER_W]),

@@ -24,6 +24,7 @@ module kuf_tile_select #(
     input  wire [         `KUF_LAYER_W-1:0] load_layer,
     input  wire                             load_defect,
     input  wire [           `KUF_LINKS-1:0] load_erasure,
+    input  wire                             load_time_erasure,
     input  wire                             acc_valid,
     input  wire [        `KUF_ACC_OP_W-1:0] acc_op,
     input  wire [         `KUF_LAYER_W-1:0] acc_layer,
@@ -201,7 +202,8 @@ module kuf_tile_select #(
       ({LAYER_W{take_push}} & push_layer) | link_layer | ({LAYER_W{take_scan}} & search_layer);
   assign s0_kind = ({2{take_access}} & acc_op) | {1'b0, (take_push && msg_kind) || link_kind} |
       ({2{take_scan}} & phase);
-  assign s0_root = ({ID_W{take_load}} & {{(ID_W - LINKS - 1) {1'b0}}, load_erasure, load_defect}) |
+  assign s0_root = ({ID_W{take_load}} &
+      {{(ID_W - LINKS - 2) {1'b0}}, load_time_erasure, load_erasure, load_defect}) |
       ({ID_W{take_push}} & msg_root) | link_root;
 
   // Need: the growth the receiver must hold for the edge to be full, that is

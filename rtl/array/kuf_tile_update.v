@@ -195,6 +195,7 @@ module kuf_tile_update #(
   reg parity_next;
   reg busy_next;
   reg [LINKS-1:0] load_erased;
+  reg load_up_erased;
   wire boundary_adopt = |(word_full & role_boundary);
 
   always @* begin
@@ -212,16 +213,17 @@ module kuf_tile_update #(
     port_full = |(full & port_select);
     newly_full = reach && !port_full;
     load_erased = r1_root[LINKS:1] & spatial_edge;
+    load_up_erased = r1_root[LINKS+1] && up_edge;
 
     case (r1_source)
       SOURCE_LOAD: begin
         s1_write = 1'b1;
         root_next = own_id;
         growth_write = {GROWTH_W{1'b0}};
-        full_next = {1'b0, load_erased};
+        full_next = {load_up_erased, load_erased};
         defect_next = r1_root[0];
         parity_next = r1_root[0];
-        busy_next = |load_erased;
+        busy_next = |{load_up_erased, load_erased};
       end
 
       SOURCE_ACCESS: begin
