@@ -27,11 +27,13 @@ module kuf_array_checker #(
     input logic [ `KUF_LAYER_W-1:0] cfg_layers,
     input logic [ `KUF_LAYER_W-1:0] cfg_commit_layers,
     input logic                     cfg_final,
+    input logic                     cfg_time_edges,
     input logic                     cfg_basis,
     input logic [`KUF_CLASS_WEIGHTS_W-1:0] cfg_weights,
     input logic                     load_valid,
     input logic [ `KUF_LAYER_W-1:0] load_layer,
     input logic [(ROWS-1)*(2*SLOTS+1)-1:0] load_erasure,
+    input logic [         ROWS*SLOTS-1:0] load_time_erasure,
     input logic                     acc_valid,
     input logic [`KUF_ACC_OP_W-1:0] acc_op,
     input logic [ `KUF_LAYER_W-1:0] acc_layer,
@@ -280,7 +282,7 @@ module kuf_array_checker #(
   // the cycle of a command is left out, because the tile may apply either
   // first. A neighbour port with no tile behind it (a code cut off by a small
   // test array) is not checked. The weights, the layer count and the erasure
-  // image are taken at the window's LOAD and its own load beats.
+  // images are taken at the window's LOAD and its own load beats.
   localparam int WEIGHT_W = `KUF_WEIGHT_W;
   localparam int DATA_COLS = 2 * SLOTS + 1;
   localparam int DATA_BITS = (ROWS - 1) * DATA_COLS;
@@ -293,6 +295,7 @@ module kuf_array_checker #(
   logic [`KUF_LAYER_W-1:0] window_layers;
   logic [WEIGHT_W-1:0] slot_weight[`KUF_CLASSES];
   logic [DATA_BITS-1:0] erased[LAYERS];
+  logic [TILES-1:0] time_erased[LAYERS];
 
   // Load beats from PEEL to the next LOAD are contact jobs. Their erasure
   // field is whatever the loader last held, so it must not replace the image.
@@ -311,8 +314,32 @@ module kuf_array_checker #(
       slot_weight[2] <= class_weight(`KUF_CLASS_TIME);
       slot_weight[3] <= class_weight(`KUF_CLASS_BOUNDARY);
     end
-    if (load_valid && !contact_pass && int'(load_layer) < LAYERS) erased[load_layer] <= load_erasure;
+    if (load_valid && !contact_pass && int'(load_layer) < LAYERS) begin
+      erased[load_layer] <= load_erasure;
+      time_erased[load_layer] <= load_time_erasure;
+    end
   end
+
+  // The window manager clears the time-erasure bits where no layer has an up
+  // port: in code-capacity mode and on the newest layer of a final window
+  wire window_load = load_valid && !contact_pass;
+  wire final_top = cfg_final && {1'b0, load_layer} + 1'b1 == {1'b0, cfg_layers};
+
+  a_time_erasure_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_load && load_time_erasure != '0 |-> cfg_time_edges && !final_top)
+  else $error("array: time erasure %h on layer %0d, which has no up port", load_time_erasure, load_layer);
+
+  c_time_erasure_inner :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_load && load_time_erasure != '0 && {1'b0, load_layer} + 1'b1 < {1'b0, cfg_layers});
+
+  c_time_erasure_open :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_load && load_time_erasure != '0 && !cfg_final && {1'b0, load_layer} + 1'b1 == {1'b0, cfg_layers});
+
+  c_time_erasure_contact :
+  cover property (@(posedge clk) disable iff (!rst_n) load_valid && contact_pass && load_time_erasure != '0);
 
   wire parity_toggle = acc_valid && acc_op == `KUF_ACC_TOGGLE_PAR;
   wire store_command = cmd_valid && cmd_code inside {`KUF_CMD_LOAD, `KUF_CMD_MERGE, `KUF_CMD_GROW};
@@ -417,19 +444,22 @@ module kuf_array_checker #(
         end
       end
       if (answer_edge[`KUF_PORT_UP] && answer_boundary[`KUF_PORT_UP]) begin
-        rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != (answer_growth >= slot_weight[2]);
+        rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP]
+            != (time_erased[layer][tile] || answer_growth >= slot_weight[2]);
       end else if (answer_edge[`KUF_PORT_UP] && layer + 1 < LAYERS) begin
         if (rest_tag[layer+1][tile] == rest_id) begin
           sum = {1'b0, answer_growth} + {1'b0, rest_growth[layer+1][tile]};
           pair_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != rest_down[layer+1][tile];
-          rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP] != (sum >= {1'b0, slot_weight[2]});
+          rule_bad[`KUF_PORT_UP] = answer_full[`KUF_PORT_UP]
+              != (time_erased[layer][tile] || sum >= {1'b0, slot_weight[2]});
         end
       end
       if (answer_edge[`KUF_PORT_DOWN] && layer >= 1) begin
         if (rest_tag[layer-1][tile] == rest_id) begin
           sum = {1'b0, answer_growth} + {1'b0, rest_growth[layer-1][tile]};
           pair_bad[`KUF_PORT_DOWN] = answer_down != rest_full[layer-1][tile][`KUF_PORT_UP];
-          rule_bad[`KUF_PORT_DOWN] = answer_down != (sum >= {1'b0, slot_weight[2]});
+          rule_bad[`KUF_PORT_DOWN] = answer_down
+              != (time_erased[layer-1][tile] || sum >= {1'b0, slot_weight[2]});
         end
       end
     end
@@ -724,11 +754,13 @@ bind kuf_tile_array kuf_array_checker #(
     .cfg_layers       (cfg_layers),
     .cfg_commit_layers(cfg_commit_layers),
     .cfg_final        (cfg_final),
+    .cfg_time_edges   (cfg_time_edges),
     .cfg_basis        (cfg_basis),
     .cfg_weights      (cfg_weights),
     .load_valid       (load_valid),
     .load_layer       (load_layer),
     .load_erasure     (load_erasure),
+    .load_time_erasure(load_time_erasure),
     .acc_valid        (acc_valid),
     .acc_op           (acc_op),
     .acc_layer        (acc_layer),

@@ -17,6 +17,11 @@ module kuf_tile_checker #(
     input logic                          cmd_valid,
     input logic [        `KUF_CMD_W-1:0] cmd_code,
     input logic [      `KUF_LAYER_W-1:0] cfg_layers,
+    input logic                          cfg_final,
+    input logic                          cfg_time_edges,
+    input logic                          row_code,
+    input logic                          column_code,
+    input logic                          load_time_bit,
     input logic [     `KUF_WEIGHT_W-1:0] time_weight,
     input logic [        `KUF_LINKS-1:0] lo_req,
     input logic                          tok_valid,
@@ -267,6 +272,39 @@ module kuf_tile_checker #(
       s1_write && r1_source_reg == SOURCE_SCAN && word_growth == `KUF_GROWTH_MAX &&
       word[`KUF_W_PARITY]);
 
+  // LOAD sets the up bit from the time-erasure bit wherever the vertex has an
+  // up port, the open time boundary included, and busy with any erased port
+  wire top_layer = {1'b0, r1_layer_reg} + 1'b1 == {1'b0, cfg_layers};
+  wire up_port = cfg_time_edges && row_code && column_code && !(top_layer && cfg_final);
+  wire load_update = s1_write && load_job;
+
+  a_load_up_erasure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_update |-> write_word[UP_FULL] == (load_time_bit && up_port))
+  else $error("tile: LOAD of layer %0d wrote up bit %0d from time erasure %0d", r1_layer_reg,
+              write_word[UP_FULL], load_time_bit);
+
+  a_load_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_update |-> write_word[`KUF_W_BUSY] == (write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB] != '0))
+  else $error("tile: LOAD wrote %06x, busy does not follow the erased ports", write_word);
+
+  c_load_up_neighbour :
+  cover property (@(posedge clk) disable iff (!rst_n) load_update && write_word[UP_FULL] && !top_layer);
+
+  c_load_up_open :
+  cover property (@(posedge clk) disable iff (!rst_n) load_update && write_word[UP_FULL] && top_layer);
+
+  c_load_up_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_update && write_word[`KUF_W_FULL_MSB:`KUF_W_FULL_LSB] == (1 << `KUF_PORT_UP));
+
+  c_load_up_no_port :
+  cover property (@(posedge clk) disable iff (!rst_n) load_update && load_time_bit && !up_port);
+
+  c_contact_time_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_write && contact_job && load_time_bit);
+
   // Environment rules
   a_load_access_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && acc_valid))
@@ -348,6 +386,11 @@ bind kuf_tile kuf_tile_checker #(
     .cmd_valid        (cmd_valid),
     .cmd_code         (cmd_code),
     .cfg_layers       (cfg_layers),
+    .cfg_final        (cfg_final),
+    .cfg_time_edges   (cfg_time_edges),
+    .row_code         (row_code),
+    .column_code      (column_code),
+    .load_time_bit    (r1_root_reg[`KUF_LINKS+1]),
     .time_weight      (cfg_weights[`KUF_CLASS_TIME*`KUF_WEIGHT_W+:`KUF_WEIGHT_W]),
     .lo_req           (lo_req),
     .tok_valid        (tok_valid),
