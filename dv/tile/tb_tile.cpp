@@ -160,7 +160,10 @@ struct Model {
     return true;
   }
 
-  void load(const std::vector<int>& defects, const std::vector<int>& erasures) {
+  // A time erasure fills the up edge, or the open time boundary, where the
+  // vertex has one
+  void load(const std::vector<int>& defects, const std::vector<int>& erasures,
+            const std::vector<int>& time_erasures) {
     v.assign(layers * kTiles, Vertex());
     for (int l = 0; l < layers; ++l)
       for (int t = 0; t < kTiles; ++t) {
@@ -168,6 +171,7 @@ struct Model {
         int er = 0;
         for (int p = 0; p < kLinks; ++p)
           if ((erasures[index(l, t)] >> p & 1) && geo.role[t][p] != kOff) er |= 1 << p;
+        if (time_erasures[index(l, t)] && role(l, t, kPortUp) != kOff) er |= 1 << kPortUp;
         x.root = id(l, t);
         x.full = er;
         x.defect = x.parity = defects[index(l, t)];
@@ -367,22 +371,27 @@ class Bench {
     top->cmd_valid = 0;
   }
 
-  void load(const std::vector<int>& defects, const std::vector<int>& erasures) {
+  void load(const std::vector<int>& defects, const std::vector<int>& erasures,
+            std::vector<int> time_erasures = {}) {
+    if (time_erasures.empty()) time_erasures.assign(defects.size(), 0);
     command(kLoad);
     for (int l = 0; l < model.layers; ++l) {
       top->load_valid = 1;
       top->load_layer = l;
       clear_all(top->load_defect);
       clear_all(top->load_erasure);
+      clear_all(top->load_time_erasure);
       for (int t = 0; t < kTiles; ++t) {
         set_bit(top->load_defect, t, defects[l * kTiles + t]);
         for (int p = 0; p < kLinks; ++p)
           set_bit(top->load_erasure, t * kLinks + p, erasures[l * kTiles + t] >> p & 1);
+        set_bit(top->load_time_erasure, t, time_erasures[l * kTiles + t]);
       }
       tick();
     }
     top->load_valid = 0;
-    model.load(defects, erasures);
+    clear_all(top->load_time_erasure);
+    model.load(defects, erasures, time_erasures);
   }
 
   bool tile_active() {
@@ -556,7 +565,11 @@ class Bench {
 
   // Contact pass as the peeling engine drives it, one beat per layer in
   // consecutive cycles. The defect and erasure bits of the bus carry noise,
-  // which the tiles must ignore.
+  // which the tiles must ignore, and so do the time-erasure bits unless
+  // time_noise is off (the runs that repeat the logs of the tile without
+  // the time-erasure input draw nothing more from rng).
+  static bool time_noise;
+
   void contact_pass(std::mt19937& rng, int layers) {
     for (int l = 0; l < layers; ++l) {
       top->load_valid = 1;
@@ -564,11 +577,13 @@ class Bench {
       for (int t = 0; t < kTiles; ++t) {
         set_bit(top->load_defect, t, rng() & 1);
         for (int p = 0; p < kLinks; ++p) set_bit(top->load_erasure, t * kLinks + p, rng() & 1);
+        if (time_noise) set_bit(top->load_time_erasure, t, rng() & 1);
       }
       tick();
       model.contact(l);
     }
     top->load_valid = 0;
+    clear_all(top->load_time_erasure);
     settle();
   }
 
@@ -677,11 +692,13 @@ class Bench {
   }
 };
 
+bool Bench::time_noise = true;
+
 struct Scenario {
   int distance, layers, commit;
   bool final_window, time_edges;
   int weights[4];
-  std::vector<int> defects, erasures;
+  std::vector<int> defects, erasures, time_erasures;
 };
 
 Scenario random_scenario(std::mt19937& rng, Geometry& geo) {
@@ -701,6 +718,7 @@ Scenario random_scenario(std::mt19937& rng, Geometry& geo) {
   double p_erasure = (rng() & 1) ? 0.15 * coin(rng) : 0.0;
   s.defects.assign(s.layers * kTiles, 0);
   s.erasures.assign(s.layers * kTiles, 0);
+  s.time_erasures.assign(s.layers * kTiles, 0);
   int data_cols = 2 * kSlots + 1;
   for (int l = 0; l < s.layers; ++l) {
     std::vector<int> image((kRows - 1) * data_cols, 0);
@@ -723,6 +741,17 @@ Scenario random_scenario(std::mt19937& rng, Geometry& geo) {
   return s;
 }
 
+// Time erasures on half the seeds, drawn from a generator of their own so the
+// rest of the scenario is the one drawn without them. Every tile and layer
+// may take one, outside the code, on a final top layer and with time edges
+// off included, where the tile must ignore it.
+void add_time_erasures(Scenario& s, int seed) {
+  std::mt19937 rng(seed * 7919 + 17);
+  if (!(rng() & 1)) return;
+  double p_time = 0.3 * std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+  for (int& bit : s.time_erasures) bit = std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p_time;
+}
+
 void expect_word(Bench& bench, int l, int t, int root, int growth, int full, int defect,
                  int parity, const char* name) {
   Bench::Response r = bench.access(kRead, l, t);
@@ -734,14 +763,18 @@ void expect_word(Bench& bench, int l, int t, int root, int growth, int full, int
 using Places = std::vector<std::pair<int, int>>;  // layer, tile
 using Erased = std::vector<std::array<int, 3>>;  // layer, tile, port mask
 
-// Configure the grid, then load the defects and erased ports of a hand-worked case
+// Configure the grid, then load the defects, erased ports and erased time
+// edges of a hand-worked case
 void load_case(Bench& bench, int d, int layers, int commit, bool final_window, bool time_edges,
-               const Places& defects, const Erased& erased = {}, const Weights& weights = kUnit) {
+               const Places& defects, const Erased& erased = {}, const Weights& weights = kUnit,
+               const Places& time_erased = {}) {
   bench.configure(d, layers, commit, final_window, time_edges, weights.data());
   std::vector<int> defect_bits(layers * kTiles, 0), erasure_bits(layers * kTiles, 0);
+  std::vector<int> time_bits(layers * kTiles, 0);
   for (const auto& place : defects) defect_bits[place.first * kTiles + place.second] = 1;
   for (const auto& entry : erased) erasure_bits[entry[0] * kTiles + entry[1]] = entry[2];
-  bench.load(defect_bits, erasure_bits);
+  for (const auto& place : time_erased) time_bits[place.first * kTiles + place.second] = 1;
+  bench.load(defect_bits, erasure_bits, time_bits);
 }
 
 // Hand-worked cases on the distance-3 code (tiles 0, 2, 4, 6 of a two-slot
@@ -1237,13 +1270,103 @@ void directed_weights() {
   }
 }
 
+// Time erasures on the distance-3 corner. An erased time edge is full from
+// LOAD at every time weight, so a pair across it joins in the first MERGE
+// with no growth step, and an erased open time boundary takes its vertex to
+// the boundary the same way. Where the vertex has no up port the bit is
+// ignored.
+void directed_time_erasure() {
+  if (kSlots != 2 || kRows < 4 || kLayers < 3) return;
+
+  for (int w = 1; w <= 7; ++w) {
+    // Pair on tile 2 in layers 1 and 2 of three, the edge between them erased
+    int before = failures;
+    std::mt19937 rng(401 + w);
+    Bench bench(401 + w);
+    load_case(bench, 3, 3, 3, true, true, {{1, 2}, {2, 2}}, {}, {7, 7, w, 7}, {{1, 2}});
+    Bench::Response r = bench.access(kRead, 1, 2);
+    CHECK(r.valid && (r.word >> kBusyBit & 1) && (r.word >> 16 & 0x1f) == 0x10,
+          "time erasure, weight %d: layer 1 word %06x after LOAD", w, r.word);
+    r = bench.access(kRead, 2, 2);
+    CHECK(r.valid && r.down_full && !(r.word >> kBusyBit & 1),
+          "time erasure, weight %d: layer 2 word %06x down_full %d after LOAD", w, r.word,
+          r.down_full);
+    int steps = bench.decode(rng, false, false);
+    CHECK(steps == 0, "time erasure, weight %d: %d growth steps, expected 0", w, steps);
+    expect_word(bench, 1, 2, kTiles + 3, 0, 0x10, 1, 0, "time erasure");
+    expect_word(bench, 2, 2, kTiles + 3, 0, 0x00, 1, 0, "time erasure");
+    expect_word(bench, 0, 2, 3, 0, 0x00, 0, 0, "time erasure");
+    bench.peel(rng);
+    std::printf("directed time erasure, time weight %d: %s\n", w, failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // Odd cluster over an erased time edge: defects on tile 2 in layer 0 and
+    // tile 4 in layer 1, tile 2's time edge between layers 0 and 1 erased, so
+    // the cluster of layer 0 reaches layer 1 at once and grows from both
+    // layers of tile 2
+    int before = failures;
+    std::mt19937 rng(411);
+    Bench bench(411);
+    load_case(bench, 3, 3, 3, true, true, {{0, 2}, {1, 4}}, {}, kSevens, {{0, 2}});
+    bench.decode(rng, false);
+    std::printf("directed time erasure in a growing cluster: %s\n",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  for (bool defect : {true, false}) {
+    // Open time boundary erased on the top layer of a non-final window. A
+    // defect there joins the boundary in the first MERGE, and the contact
+    // pass writes its contact. Without a defect the vertex only takes root 0.
+    int before = failures;
+    std::mt19937 rng(412 + defect);
+    Bench bench(412 + defect);
+    Places defects;
+    if (defect) defects.push_back({1, 4});
+    load_case(bench, 3, 2, 1, false, true, defects, {}, kSevens, {{1, 4}});
+    int steps = bench.decode(rng, false, false);
+    CHECK(steps == 0, "open time erasure: %d growth steps, expected 0", steps);
+    expect_word(bench, 1, 4, 0, 0, 0x10, defect, 0, "open time erasure");
+    expect_word(bench, 0, 4, 5, 0, 0x00, 0, 0, "open time erasure");
+    contact_case(bench, rng, "open time erasure");
+    expect_word(bench, 1, 4, 0, 0, 0x10, defect, 1, "open time erasure");
+    std::printf("directed open time boundary erased, %s: %s\n", defect ? "defect" : "no defect",
+                failures != before ? "FAIL" : "ok");
+  }
+
+  {
+    // No up port, so the bit is ignored: the top layer of a final window,
+    // code-capacity mode and a tile outside the code. Each vertex loads
+    // neither the up bit nor busy.
+    int before = failures;
+    std::mt19937 rng(414);
+    Bench bench(414);
+    load_case(bench, 3, 2, 2, true, true, {{1, 4}}, {}, kUnit, {{1, 4}, {0, 1}, {1, 1}});
+    bench.check_all(true, "time erasure without a port", 0);
+    expect_word(bench, 1, 4, kTiles + 5, 0, 0x00, 1, 1, "final top layer");
+    CHECK(!(bench.access(kRead, 1, 4).word >> kBusyBit & 1), "final top layer: busy after LOAD");
+    bench.decode(rng, false);
+
+    Bench flat(415);
+    load_case(flat, 3, 1, 1, true, false, {{0, 2}}, {}, kUnit, {{0, 2}});
+    flat.check_all(true, "code capacity", 0);
+    expect_word(flat, 0, 2, 3, 0, 0x00, 1, 1, "code capacity");
+    CHECK(!(flat.access(kRead, 0, 2).word >> kBusyBit & 1), "code capacity: busy after LOAD");
+    flat.decode(rng, false);
+    std::printf("directed time erasure without an up port: %s\n",
+                failures != before ? "FAIL" : "ok");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   int seeds = 20;
   int first_seed = 1;
   bool speed = false;
+  bool time_erasures = true;
   for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--no-time-erasure")) time_erasures = false;
     if (!std::strncmp(argv[i], "--seeds=", 8)) seeds = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "--first-seed=", 13)) first_seed = std::atoi(argv[i] + 13);
     if (!std::strcmp(argv[i], "--speed")) speed = true;
@@ -1256,20 +1379,26 @@ int main(int argc, char** argv) {
   if (!speed) directed_contact();
   if (!speed) directed_read_burst();
   if (!speed) directed_weights();
+  if (!speed && time_erasures) directed_time_erasure();
+  Bench::time_noise = time_erasures;
 
   uint64_t cycles = 0;
   for (int seed = first_seed; seed < first_seed + seeds && failures == 0; ++seed) {
     std::mt19937 rng(seed);
     Bench bench(seed);
     Scenario s = random_scenario(rng, bench.model.geo);
+    if (time_erasures) add_time_erasures(s, seed);
     bench.configure(s.distance, s.layers, s.commit, s.final_window, s.time_edges, s.weights);
-    bench.load(s.defects, s.erasures);
+    bench.load(s.defects, s.erasures, s.time_erasures);
     int steps = bench.decode(rng, false);
     cycles += bench.cycle;
-    std::printf("seed %d: d=%d layers=%d commit=%d final=%d time=%d weights=%d%d%d%d steps=%d "
+    int time_count = 0;
+    for (int bit : s.time_erasures) time_count += bit;
+    std::string time_field = time_count ? " time_erasures=" + std::to_string(time_count) : "";
+    std::printf("seed %d: d=%d layers=%d commit=%d final=%d time=%d weights=%d%d%d%d%s steps=%d "
                 "cycles=%llu %s\n",
                 seed, s.distance, s.layers, s.commit, s.final_window, s.time_edges, s.weights[0],
-                s.weights[1], s.weights[2], s.weights[3], steps,
+                s.weights[1], s.weights[2], s.weights[3], time_field.c_str(), steps,
                 static_cast<unsigned long long>(bench.cycle), failures ? "FAIL" : "ok");
   }
   std::printf("total cycles %llu\n", static_cast<unsigned long long>(cycles));
