@@ -241,12 +241,18 @@ class Bench {
     for (int layer = 0; layer < spec.layers; ++layer) {
       clear_wide(top_->load_defect);
       clear_wide(top_->load_erasure);
+      clear_wide(top_->load_time_erasure);
       for (int t = 0; t < kuf::kTiles; ++t) {
         if (spec.defects[layer][t]) set_wide(top_->load_defect, array_tile(t));
       }
       if (!spec.erasures.empty()) {
         for (int p = 0; p < kuf::kDataBits; ++p) {
           if (spec.erasures[layer][p]) set_wide(top_->load_erasure, array_position(p));
+        }
+      }
+      if (!spec.time_erasures.empty()) {
+        for (int t = 0; t < kuf::kTiles; ++t) {
+          if (spec.time_erasures[layer][t]) set_wide(top_->load_time_erasure, array_tile(t));
         }
       }
       top_->load_valid = 1;
@@ -256,6 +262,7 @@ class Bench {
     }
     clear_wide(top_->load_defect);
     clear_wide(top_->load_erasure);
+    clear_wide(top_->load_time_erasure);
     const uint64_t last_beat = cycle_ - 2;
     if (tight) {
       while (cycle_ < last_beat + PIPE_DEPTH + 1) step();
@@ -550,15 +557,19 @@ class Bench {
   }
 
   // Load beats for layers 0 to layers - 1 on consecutive cycles, as the
-  // peeling engine drives them. The defect and erasure lanes carry random
-  // values, which a contact beat must ignore.
+  // peeling engine drives them. The defect, erasure and time-erasure lanes
+  // carry random values, which a contact beat must ignore. The time-erasure
+  // lane draws from a generator of its own, so the other draws stay those of
+  // the runs without it.
   void contact_pass() {
     std::uniform_int_distribution<int> bit(0, 1);
     for (int layer = 0; layer < layers_; ++layer) {
       clear_wide(top_->load_defect);
       clear_wide(top_->load_erasure);
+      clear_wide(top_->load_time_erasure);
       for (int t = 0; t < ARRAY_TILES; ++t) {
         if (bit(rng_)) set_wide(top_->load_defect, t);
+        if (time_erasures_ && bit(time_rng_)) set_wide(top_->load_time_erasure, t);
       }
       for (int p = 0; p < (ARRAY_ROWS - 1) * ARRAY_DATA_COLS; ++p) {
         if (bit(rng_)) set_wide(top_->load_erasure, p);
@@ -569,11 +580,13 @@ class Bench {
     }
     clear_wide(top_->load_defect);
     clear_wide(top_->load_erasure);
+    clear_wide(top_->load_time_erasure);
     ++contact_passes_;
   }
 
   std::unique_ptr<Vkuf_tile_array> top_;
   std::mt19937_64 rng_;
+  std::mt19937_64 time_rng_{0x7e5eed};
   uint64_t cycle_ = 0;
   bool failed_ = false;
   int reports_ = 0;
@@ -586,6 +599,7 @@ class Bench {
 
  public:
   bool skip_peel_ = false;
+  bool time_erasures_ = true;
   int cfg_lead_ = 0;
   bool verbose_ = false;
   std::string name_;
@@ -814,6 +828,28 @@ kuf::WindowSpec random_window(std::mt19937_64& rng, int distance, int max_layers
   return spec;
 }
 
+// Time erasures of a window, as the loader forms them from the measure-qubit
+// flags: tiles of the code only, none in code-capacity mode or on the newest
+// layer of a final window. A flagged outcome is random, so half of them flip
+// the measurement, which toggles the defects of its layer and the next.
+void add_time_erasures(kuf::WindowSpec& spec, std::mt19937_64& rng, double p) {
+  if (spec.code_capacity) return;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const kuf::Geometry geometry(spec.distance);
+  spec.time_erasures.assign(spec.layers, kuf::TileBits());
+  for (int l = 0; l < spec.layers; ++l) {
+    if (spec.final && l == spec.layers - 1) break;
+    for (int t = 0; t < kuf::kTiles; ++t) {
+      if (!geometry.in_code(t) || unit(rng) >= p) continue;
+      spec.time_erasures[l].set(t);
+      if (unit(rng) < 0.5) {
+        spec.defects[l].flip(t);
+        if (l + 1 < spec.layers) spec.defects[l + 1].flip(t);
+      }
+    }
+  }
+}
+
 std::vector<Case> directed_cases() {
   std::vector<Case> cases;
 
@@ -885,6 +921,40 @@ std::vector<Case> directed_cases() {
     }
   }
 
+  // Time erasures with every weight 7: a pair across an erased time edge
+  // joins with no growth step, and an erased open time boundary takes a lone
+  // defect on the newest layer to the boundary, in each basis
+  {
+    const kuf::Geometry g(5);
+    const int pair = g.tile_of_index(5);
+    const int lone = g.tile_of_index(2);
+    kuf::WindowSpec spec = empty_window(5, 3, 1, false, false);
+    spec.weights = {7, 7, 7, 7};
+    spec.time_erasures.assign(3, kuf::TileBits());
+    spec.defects[0].set(pair);
+    spec.defects[1].set(pair);
+    spec.time_erasures[0].set(pair);
+    spec.defects[2].set(lone);
+    spec.time_erasures[2].set(lone);
+    for (kuf::Basis basis : {kuf::Basis::X, kuf::Basis::Z}) {
+      spec.basis = basis;
+      cases.push_back({std::string("time erasures d5 ") + (basis == kuf::Basis::Z ? "Z" : "X"), spec});
+    }
+  }
+
+  // Every time edge and the open time boundary erased
+  {
+    const kuf::Geometry g(9);
+    kuf::WindowSpec spec = empty_window(9, 4, 2, false, false);
+    spec.time_erasures.assign(4, kuf::TileBits());
+    for (int l = 0; l < 4; ++l) {
+      for (int i = 0; i < g.code_tiles(); ++i) spec.time_erasures[l].set(g.tile_of_index(i));
+    }
+    spec.defects[1].set(g.tile_of_index(10));
+    spec.defects[2].set(g.tile_of_index(30));
+    cases.push_back({"every time edge erased d9", spec});
+  }
+
   // Unequal diagonals in each basis: a pair across an NW-SE port on layer 0
   // and one across an NE-SW port on layer 1 grow at different rates, so a
   // weight slot swapped the wrong way changes the growth steps
@@ -953,6 +1023,7 @@ int main(int argc, char** argv) {
   bool tight_all = false;
   bool verbose = false;
   bool every_distance = false;
+  bool time_erasures = true;
   for (int i = 1; i < argc; ++i) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (!std::strncmp(argv[i], "+cases=", 7)) random_cases = std::atoi(argv[i] + 7);
@@ -965,6 +1036,7 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[i], "+tight")) tight_all = true;
     if (!std::strcmp(argv[i], "+verbose")) verbose = true;
     if (!std::strcmp(argv[i], "+every_distance")) every_distance = true;
+    if (!std::strcmp(argv[i], "+no_time_erasure")) time_erasures = false;
   }
   if (ARRAY_ROWS > kuf::kRows || ARRAY_SLOTS > kuf::kSlots || ARRAY_LAYERS > kuf::kMaxLayers ||
       max_distance_of_array() < kuf::kDistanceMin) {
@@ -990,17 +1062,20 @@ int main(int argc, char** argv) {
   if (directed) {
     for (const Case& c : directed_cases()) {
       if (c.spec.distance > max_distance_of_array()) continue;
+      if (!time_erasures && !c.spec.time_erasures.empty()) continue;
       Case trimmed = c;
       if (trimmed.spec.layers > ARRAY_LAYERS) {
         trimmed.spec.layers = ARRAY_LAYERS;
         trimmed.spec.commit_layers = std::min(trimmed.spec.commit_layers, ARRAY_LAYERS);
         trimmed.spec.defects.resize(ARRAY_LAYERS);
         if (!trimmed.spec.erasures.empty()) trimmed.spec.erasures.resize(ARRAY_LAYERS);
+        if (!trimmed.spec.time_erasures.empty()) trimmed.spec.time_erasures.resize(ARRAY_LAYERS);
       }
       cases.push_back(trimmed);
     }
   }
   std::mt19937_64 rng(seed);
+  std::mt19937_64 time_rng(seed * 7919 + 17);
   static const int distances[] = {3, 5, 7, 9, 11, 13, 15, 17};
   for (int i = 0; i < random_cases; ++i) {
     // +every_distance takes the odd distances in turn, so eight cases cover them all
@@ -1019,18 +1094,22 @@ int main(int argc, char** argv) {
     if (i % 3 != 0) {
       for (int& weight : c.spec.weights) weight = 1 + static_cast<int>(rng() % 7);
     }
+    // Half the phenomenological cases take time erasures
+    const bool time_erased = time_erasures && !code_capacity && (time_rng() & 1);
+    if (time_erased) add_time_erasures(c.spec, time_rng, 0.02 + 0.1 * (time_rng() % 100) / 100.0);
     std::string weights;
     for (int weight : c.spec.weights) weights += std::to_string(weight);
     c.name = "random " + std::to_string(i) + " d" + std::to_string(distance) + " L" +
              std::to_string(c.spec.layers) + " C" + std::to_string(c.spec.commit_layers) +
              (c.spec.final ? " final" : "") + (code_capacity ? " codecap" : " phenom") +
-             (erasure ? " erasure" : "") + (c.spec.basis == kuf::Basis::Z ? " Z" : " X") +
-             " w" + weights;
+             (erasure ? " erasure" : "") + (time_erased ? " time-erasure" : "") +
+             (c.spec.basis == kuf::Basis::Z ? " Z" : " X") + " w" + weights;
     cases.push_back(c);
   }
 
   Bench bench(context.get(), seed);
   bench.skip_peel_ = skip_peel;
+  bench.time_erasures_ = time_erasures;
   bench.verbose_ = verbose;
   bench.reset();
   for (const Case& c : cases) {
