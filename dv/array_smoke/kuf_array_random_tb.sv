@@ -28,6 +28,7 @@ module kuf_array_random_tb;
   logic [`KUF_LAYER_W-1:0] load_layer = '0;
   logic [TILES-1:0] load_defect = '0;
   logic [DATA_BITS-1:0] load_erasure = '0;
+  logic [TILES-1:0] load_time_erasure = '0;
   logic acc_valid = 1'b0;
   logic [`KUF_ACC_OP_W-1:0] acc_op = `KUF_ACC_READ;
   logic [`KUF_LAYER_W-1:0] acc_layer = '0;
@@ -71,6 +72,7 @@ module kuf_array_random_tb;
       .load_layer            (load_layer),
       .load_defect           (load_defect),
       .load_erasure          (load_erasure),
+      .load_time_erasure     (load_time_erasure),
       .acc_valid             (acc_valid),
       .acc_op                (acc_op),
       .acc_layer             (acc_layer),
@@ -222,6 +224,10 @@ module kuf_array_random_tb;
       for (int tile = 0; tile < TILES; tile++) load_defect[tile] = ($urandom_range(99) < defect_percent);
       for (int bit_index = 0; bit_index < DATA_BITS; bit_index++)
         load_erasure[bit_index] = ($urandom_range(99) < erasure_percent);
+      // No time erasure where the layer has no up port, as in the window manager
+      for (int tile = 0; tile < TILES; tile++)
+        load_time_erasure[tile] = cfg_time_edges && !(cfg_final && layer + 1 == cfg_layers) &&
+            ($urandom_range(99) < erasure_percent);
       load_valid = 1'b1;
       load_layer = 6'(layer);
       next_cycle();
@@ -254,6 +260,7 @@ module kuf_array_random_tb;
     for (int layer = 0; layer < cfg_layers; layer++) begin
       for (int tile = 0; tile < TILES; tile++) load_defect[tile] = $urandom_range(1);
       for (int bit_index = 0; bit_index < DATA_BITS; bit_index++) load_erasure[bit_index] = $urandom_range(1);
+      for (int tile = 0; tile < TILES; tile++) load_time_erasure[tile] = $urandom_range(1);
       load_valid = 1'b1;
       load_layer = 6'(layer);
       next_cycle();

@@ -157,6 +157,7 @@ class Bench {
     for (int layer = 0; layer < config.layers; layer++) {
       clear_all(top->load_defect);
       clear_all(top->load_erasure);
+      clear_all(top->load_time_erasure);
       if (layer < (int)defects.size())
         for (int tile : defects[layer]) set_bit(top->load_defect, tile, true);
       top->load_valid = 1;
@@ -287,6 +288,7 @@ class Bench {
   void contact_pass(int layers) {
     for (int layer = 0; layer < layers; layer++) {
       for (int tile = 0; tile < TILES; tile++) set_bit(top->load_defect, tile, true);
+      for (int tile = 0; tile < TILES; tile++) set_bit(top->load_time_erasure, tile, true);
       for (int bit = 0; bit < (ROWS - 1) * DATA_COLS; bit++) set_bit(top->load_erasure, bit, true);
       top->load_valid = 1;
       top->load_layer = layer;
@@ -294,6 +296,7 @@ class Bench {
     }
     clear_all(top->load_defect);
     clear_all(top->load_erasure);
+    clear_all(top->load_time_erasure);
   }
 
   void expect_parity(int layer, int tile, int parity, int busy, const char* what) {
