@@ -61,12 +61,14 @@ module kuf_top #(
   // Format and epochs
   wire [                        `KUF_DIST_W-1:0] fmt_distance;
   wire                                           fmt_erasure;
+  wire                                           fmt_leak;
   wire [                      `KUF_STREAM_W-1:0] fmt_streams;
   wire [                       `KUF_EPOCH_W-1:0] fmt_epoch;
   wire                                           pend_valid;
   wire                                           pend_format;
   wire [                        `KUF_DIST_W-1:0] pend_distance;
   wire                                           pend_erasure;
+  wire                                           pend_leak;
   wire [                      `KUF_STREAM_W-1:0] pend_streams;
   wire                                           epoch_free;
   wire [                       `KUF_EPOCH_W-1:0] epoch_next;
@@ -78,6 +80,7 @@ module kuf_top #(
   wire [                       `KUF_BASIS_W-1:0] epoch_basis;
   wire                                           epoch_codecap;
   wire                                           epoch_erasure;
+  wire                                           epoch_leak;
   wire                                           epoch_logical;
   wire                                           epoch_corr;
   wire [                 `KUF_ALL_WEIGHTS_W-1:0] epoch_weights;
@@ -104,6 +107,7 @@ module kuf_top #(
   wire [                       `KUF_LAYER_W-1:0] rel_count;
   wire                                           drop_overflow;
   wire                                           drop_framing;
+  wire                                           leak_round;
 
   // Write-back
   wire                                           wb_valid;
@@ -141,6 +145,7 @@ module kuf_top #(
   wire [                       `KUF_LAYER_W-1:0] load_layer;
   wire [                              TILES-1:0] load_defect;
   wire [                          DATA_BITS-1:0] load_erasure;
+  wire [                              TILES-1:0] load_time_erasure;
   wire                                           acc_valid;
   wire [                      `KUF_ACC_OP_W-1:0] acc_op;
   wire [                       `KUF_LAYER_W-1:0] acc_layer;
@@ -247,12 +252,14 @@ module kuf_top #(
       .s_axis_tuser    (s_axis_tuser),
       .fmt_distance    (fmt_distance),
       .fmt_erasure     (fmt_erasure),
+      .fmt_leak        (fmt_leak),
       .fmt_streams     (fmt_streams),
       .fmt_epoch       (fmt_epoch),
       .pend_valid      (pend_valid),
       .pend_format     (pend_format),
       .pend_distance   (pend_distance),
       .pend_erasure    (pend_erasure),
+      .pend_leak       (pend_leak),
       .pend_streams    (pend_streams),
       .epoch_free      (epoch_free),
       .epoch_next      (epoch_next),
@@ -270,6 +277,7 @@ module kuf_top #(
       .rel_count       (rel_count),
       .drop_overflow   (drop_overflow),
       .drop_framing    (drop_framing),
+      .leak_round      (leak_round),
       .br_valid        (br_valid),
       .br_addr         (br_addr),
       .br_ready        (br_ready),
@@ -316,12 +324,14 @@ module kuf_top #(
       .busy              (busy),
       .fmt_distance      (fmt_distance),
       .fmt_erasure       (fmt_erasure),
+      .fmt_leak          (fmt_leak),
       .fmt_streams       (fmt_streams),
       .fmt_epoch         (fmt_epoch),
       .pend_valid        (pend_valid),
       .pend_format       (pend_format),
       .pend_distance     (pend_distance),
       .pend_erasure      (pend_erasure),
+      .pend_leak         (pend_leak),
       .pend_streams      (pend_streams),
       .epoch_free        (epoch_free),
       .epoch_next        (epoch_next),
@@ -333,6 +343,7 @@ module kuf_top #(
       .epoch_basis       (epoch_basis),
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
+      .epoch_leak        (epoch_leak),
       .epoch_logical     (epoch_logical),
       .epoch_corr        (epoch_corr),
       .epoch_weights     (epoch_weights),
@@ -346,6 +357,7 @@ module kuf_top #(
       .stat_cluster      (stat_cluster),
       .drop_overflow     (drop_overflow),
       .drop_framing      (drop_framing),
+      .leak_round        (leak_round),
       .frame_rd_stream   (frame_rd_stream),
       .frame_rd_pauli    (frame_rd_pauli),
       .frame_rd_word     (frame_rd_word),
@@ -386,6 +398,7 @@ module kuf_top #(
       .epoch_basis       (epoch_basis),
       .epoch_codecap     (epoch_codecap),
       .epoch_erasure     (epoch_erasure),
+      .epoch_leak        (epoch_leak),
       .epoch_logical     (epoch_logical),
       .epoch_corr        (epoch_corr),
       .epoch_weights     (epoch_weights),
@@ -438,6 +451,7 @@ module kuf_top #(
       .load_layer        (load_layer),
       .load_defect       (load_defect),
       .load_erasure      (load_erasure),
+      .load_time_erasure (load_time_erasure),
       .acc_valid         (acc_valid),
       .acc_op            (acc_op),
       .acc_layer         (acc_layer),
@@ -472,6 +486,7 @@ module kuf_top #(
       .load_layer            (load_layer),
       .load_defect           (load_defect),
       .load_erasure          (load_erasure),
+      .load_time_erasure     (load_time_erasure),
       .acc_valid             (acc_valid),
       .acc_op                (acc_op),
       .acc_layer             (acc_layer),
