@@ -144,7 +144,9 @@ ends reaches the weight:
 * a boundary edge of ``v`` (a spatial boundary edge or the open time
   boundary) when ``g(v) >= w``, because the boundary never grows.
 
-Time edges are never erased, and an erased edge is full whatever its weight.
+An erased edge is full whatever its weight. Spatial edges are erased by
+erasure flags and data-qubit leakage flags, and time edges only by
+measure-qubit leakage flags (see "Leakage flags").
 A vertex always grows all its edges together, so ``g`` is its share of every
 one of them. Stopping ``g`` at 7 loses nothing, because no weight is above 7
 and every edge of a vertex with ``g = 7`` is therefore full already.
