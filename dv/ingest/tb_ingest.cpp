@@ -146,6 +146,7 @@ struct Scenario {
   double p_quiet = 0.3;
   double p_all_measure = 0.0;
   bool data_always = false;  // every flagged round has data-qubit flags
+  double p_runt = 0.0;       // one-beat packets, dropped for framing
   int reset_between_at = -1;  // one-cycle reset between two rounds
   // Cases the scenario must meet
   bool want_held_drops = false;
@@ -455,7 +456,8 @@ Packet Bench::make_packet() {
       put(measure_z_base(f), k, p.leak_z[k]);
     }
   }
-  if (uniform() < sc_.p_short && total > 1) p.words.pop_back();
+  if (sc_.p_runt > 0.0 && uniform() < sc_.p_runt) p.words.resize(1);
+  else if (uniform() < sc_.p_short && total > 1) p.words.pop_back();
   else if (uniform() < sc_.p_long) {
     // Up to eight extra words, past the range of the beat counter at distance 17
     int extra = 1 + pick(8);
@@ -1437,6 +1439,16 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.p_leak_data = 0.2;
     s.p_quiet = 0.1;
     s.want_held_clears = true;
+    add(s);
+  }
+  {
+    // One-beat final packets right behind flagged rounds, so that an end mark
+    // is handed over while the measure-qubit flags of the round before are mapped
+    Scenario s = leak("one-beat final packets d5", Format{5, false, 0}, 400);
+    s.p_gap = 0.0;
+    s.p_final = 0.5;
+    s.p_runt = 0.3;
+    s.p_release = 1.0;
     add(s);
   }
   for (int d : {9, 17}) {
