@@ -864,10 +864,12 @@ void Bench::observe() {
     CHECK(read_in_flight_, "read data without a read");
     if (read_in_flight_ && read_current_.check) {
       const Row& want = ram_[read_current_.address];
-      bool same = true;
-      for (int i = 0; i < kRowWords; ++i) same = same && top_->br_rdata[i] == want[i];
-      CHECK(same, "row %d: read %08x..%08x, expected %08x..%08x", read_current_.address,
-            top_->br_rdata[0], top_->br_rdata[7], want[0], want[7]);
+      int differ = -1;
+      for (int i = kRowWords - 1; i >= 0; --i)
+        if (top_->br_rdata[i] != want[i]) differ = i;
+      CHECK(differ < 0, "row %d bits %d..%d: read %08x, expected %08x", read_current_.address,
+            32 * differ, 32 * differ + 31, differ < 0 ? 0 : top_->br_rdata[differ],
+            differ < 0 ? 0 : want[differ]);
       for (auto& b : buffered_[read_current_.stream]) {
         if (b.slot == read_current_.slot && b.reads_outstanding > 0) {
           b.reads_outstanding--;
