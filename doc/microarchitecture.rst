@@ -170,6 +170,7 @@ Tile array
    load_layer, in, LAYER_W, layer being loaded
    load_defect, in, TILES, detection events in tile order
    load_erasure, in, DATA_ROWS*DATA_COLS, erasure image of the basis in array data positions
+   load_time_erasure, in, TILES, "time-erasure bit of every tile, the up edge of the layer erased by a measure-qubit leakage flag"
    acc_valid, in, 1, access request
    acc_op, in, ACC_OP_W, READ / MARK / READ_MARK / TOGGLE_PAR
    acc_layer, in, LAYER_W, target layer
@@ -201,10 +202,12 @@ the full array (144, 36, 9, 3, 1) and two for the 3x3x4 instance. The
 command tree carries the command, the configuration, the load and access
 fields and ``min_mode`` to every tile through the same number of registers,
 so fields that enter the array in one cycle reach every tile together. The
-per-tile load data (``load_defect`` and ``load_erasure``) only needs the same
-delay and runs through a plain pipeline. Each tile takes the erasure bits of
-its four spatial ports from the array data positions given in "Conventions
-fixed here", and a port outside the image reads zero.
+per-tile load data (``load_defect``, ``load_erasure`` and
+``load_time_erasure``) only needs the same delay and runs through a plain
+pipeline, so a tile's time-erasure bit arrives in the same cycle as its
+defect bit. Each tile takes the erasure bits of its four spatial ports from
+the array data positions given in "Conventions fixed here", and a port
+outside the image reads zero.
 
 The weights reach the tiles in the tile frame. ``cfg_weights`` comes in the
 physical class order of the window's basis, and the Z graph's rotation swaps
@@ -310,12 +313,17 @@ that PEEL comes between a decode and the next LOAD. It also rejects the two
 settings the window manager never issues, a class weight of 0 and a window
 that is not final but commits all its layers (``cfg_commit_layers`` not
 below ``cfg_layers``). Both are checked at LOAD and in every cycle up to the PEEL
-command, while the settings are held. The end of the peel cannot be seen on
+command, while the settings are held. A load beat may carry a time erasure
+only on a layer with an up port, so the checker rejects one in code-capacity
+mode and on the newest layer of a final window, where the window manager
+clears the bits. Tiles outside the code are not checked, because the tile
+ignores the bit there. The end of the peel cannot be seen on
 the array's ports, so the cycles after the PEEL command are covered only by
 the window manager checker, which holds the basis and weights to
-``peel_done``. The erasure image used by the edge rule is taken from the load
-beats between LOAD and PEEL only, because a contact beat carries the loader's
-stale erasure field. The data-stable checks
+``peel_done``. The erasure and time-erasure images used by the edge rule are
+taken from the load beats between LOAD and PEEL only, because a contact beat
+carries the loader's stale fields, and an erased time edge is full at rest
+whatever its weight. The data-stable checks
 read the port slices directly. An earlier form compared the past value of a
 copy net declared inside the endpoint loop, which stayed zero in the
 Verilator build and made the check fire one cycle after every request.
@@ -331,6 +339,8 @@ only LOAD, MERGE, GROW and PEEL as commands, commands only after the
 completion rule has seen the array quiet, PEEL before the next LOAD, load
 beats of any loaded layer after PEEL (the contact jobs), READ and READ_MARK
 only after PEEL, and never a load and an access in one cycle. The
+time-erasure input is free on every layer, ports without an up edge
+included, and every task still gives its expected result. The
 layer stores are clock gated, so the proofs run with multiple clocks and a
 helper forces the clock to toggle at every solver step (two steps per
 cycle). The completion tasks instead read a model in which
@@ -380,8 +390,9 @@ Tile
 position parameter, so one netlist serves every position of the array. It
 takes the broadcast signals above after the command tree (``cfg_layers``,
 ``cfg_commit_layers``, ``cfg_final``, ``cfg_time_edges``, ``cfg_weights``,
-``cmd_*``, ``load_valid``, ``load_layer``, its own ``load_defect`` bit,
-``load_erasure[3:0]`` for its four spatial ports, ``acc_valid``, ``acc_op``,
+``cmd_*``, ``load_valid``, ``load_layer``, its own ``load_defect`` and
+``load_time_erasure`` bits, ``load_erasure[3:0]`` for its four spatial
+ports, ``acc_valid``, ``acc_op``,
 ``acc_layer``) and the ``min_mode`` bit, and its position pins from the
 decoder of the array.
 
@@ -490,8 +501,8 @@ and only across a group edge from a one-bit pick of their own.
 ``make tile-area`` maps this one netlist with every position pin left as a
 free input and counts its cells less the 816 layer-store flops against the
 limit of 1,500, and fails above it. It reported 1,491 cells for the tile of
-release 1.0, 1,580 for the first weighted tile and 1,416 for the present
-one. The weighted tile got back under the limit by three changes: GROW now
+release 1.0, 1,580 for the first weighted tile, 1,416 for the weighted tile
+of release 1.2 and 1,420 with the time-erasure input. The weighted tile got back under the limit by three changes: GROW now
 spreads the odd flag and grows in one pass, which removed the busy column's
 own next-state logic and made busy a plain bit of the gated word; the
 boundary list of the min leaf is the parity column, written by the contact
@@ -508,7 +519,21 @@ response takes root and growth from the message register.
    5, scan, a candidate exists, every output register is free and no scan is in stage 1
 
 Loads and accesses are never refused, so the window manager must never
-drive both in one cycle. Messages wait in the link, whose acknowledge rises
+drive both in one cycle.
+
+A load beat outside the contact pass writes the whole word of its layer:
+the own ID as root, growth 0, defect and parity from ``load_defect``, the
+full bit of every erased spatial port and the up bit from
+``load_time_erasure``. Each erasure counts only on a port the vertex has, so
+the up bit is set on a time edge to the layer above or on the open time
+boundary of the newest layer of a non-final window, and never in
+code-capacity mode, on the newest layer of a final window or outside the
+code. Busy is set when any full bit is. The time-erasure bit rides stage 0
+in a spare bit of the job's root field, beside the defect and the spatial
+erasures. For example, with a time weight of 7, defects on tile 2 in layers
+0 and 1 and a time erasure on tile 2 in layer 0, the first MERGE scan of
+layer 0 sends its root up, layer 1 finds the down edge full from the up bit
+below and takes the root, and the pair is even with no growth step. Messages wait in the link, whose acknowledge rises
 the cycle after the message enters stage 1. A scan writes its messages,
 pushes and token into one shared register, so it starts only when all four
 link ports, both pushes and the token are idle.
@@ -553,7 +578,7 @@ it. A load beat while the flag is set is a contact job, which writes the
 word's parity bit with the OR of its full bits on boundary-role ports (the
 spatial boundary ports, and the up bit on the top layer of a non-final
 window with time edges) and changes nothing else, and the tile ignores the
-beat's defect and erasure bits. The peeling engine runs this contact pass at
+beat's defect, erasure and time-erasure bits. The peeling engine runs this contact pass at
 its first boundary root, before it samples in BOUNDARY mode, and has marked
 every contact vertex before it samples in DEFECT mode again. A contact beat
 has the timing of a MARK.
@@ -588,7 +613,9 @@ mode).
 
 Commands arrive with stage 1 empty, which holds after a quiet phase. The
 tile checker asserts this for PEEL, the load and access exclusion and the
-root monotonicity of every layer. It also asserts that a layer word changes
+root monotonicity of every layer. It also asserts that a LOAD write sets the
+up bit exactly when the time-erasure bit is set and the vertex has an up
+port, and busy exactly when some full bit is set, that a layer word changes
 only through its own write, that a contact job changes only the parity bit,
 that a GROW scan grows a vertex only while its parity is set and always sets
 busy, that an ODD message changes only parity, and only across a full edge
