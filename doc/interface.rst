@@ -163,7 +163,7 @@ strobed bytes replaced.
    :header: Address, Name, Access, Reset, Content
 
    0x000, ID, RO, 0x4B554631, block identifier
-   0x004, VERSION, RO, 0x00010002, "version 1.2 (major in bits 31:16, minor in bits 15:0)"
+   0x004, VERSION, RO, 0x00010003, "version 1.3 (major in bits 31:16, minor in bits 15:0)"
    0x008, CTRL, W, 0, "bit 0 CLR_COUNTERS clears every counter, reads as 0"
    0x00C, STATUS, "RW1C, RO", 0, sticky flags and state (below)
    0x010, IRQ_MASK, RW, 0, "bits 3:0, one per sticky STATUS flag"

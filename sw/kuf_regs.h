@@ -26,7 +26,7 @@
 #define KUF_REG_LEAK_ROUNDS     0x050u
 
 #define KUF_ID_VALUE            0x4b554631u
-#define KUF_VERSION_VALUE       0x00010002u
+#define KUF_VERSION_VALUE       0x00010003u
 
 /* CTRL */
 #define KUF_CTRL_CLR_COUNTERS   (1u << 0)

@@ -196,7 +196,7 @@ class Bench {
 uint32_t Bench::expected_read(uint32_t addr) const {
   switch (addr) {
     case kId: return 0x4b554631u;
-    case kVersion: return 0x00010002u;
+    case kVersion: return 0x00010003u;
     case kCtrl: return 0;
     case kStatus: return m_.sticky | (m_.pend_valid ? 1u << 8 : 0) | (busy_ ? 1u << 9 : 0);
     case kIrqMask: return m_.mask;
