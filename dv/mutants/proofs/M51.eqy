@@ -27,7 +27,7 @@ opt_clean
 [match *]
 nodefault
 gold-match clk,rst_n,s_axil_*,irq,fmt_*,pend_*,epoch_*,packet_start,newest_window,round_period,stagger_k
-gold-match busy,drop_overflow,drop_framing,stat_*,observables,frame_rd_*
+gold-match busy,drop_overflow,drop_framing,stat_*,leak_round,observables,frame_rd_*
 gold-match *_reg
 
 [partition *]
