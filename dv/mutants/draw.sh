@@ -63,7 +63,7 @@ if [ -n "$since" ]; then
   done)
 fi
 
-# Statements with an operator, classed by the names they use
+# Statements with an operator, and plain copies, classed by the names they use
 candidates() {
   for unit in $units; do
     [ -f "${unit%:*}" ] || continue
@@ -71,7 +71,8 @@ candidates() {
     awk -v test="${unit#*:}" '
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(input|output|wire|reg|integer|genvar|localparam|parameter|module|endmodule|for|`)/ { next }
-      /(==|!=|&&|\|\||<=|>=|[+~&|^-]|1.b[01])/ {
+      /(==|!=|&&|\|\||<=|>=|[+~&|^-]|1.b[01])/ ||
+      /^[[:space:]]*(assign[[:space:]]+)?[A-Za-z_][A-Za-z0-9_]*[[:space:]]*=[[:space:]]*[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*;/ {
         kind = /(valid|ready|state|busy|done|start|_en|req|ack|phase|count|pending|full|empty|turn|take|issue|last)/ ? "control" : "data"
         printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, test, kind
       }' "${unit%:*}"
@@ -94,9 +95,25 @@ used=$(tail -q -n +2 "$table" dv/mutants/retired.tsv | cut -f2,3)
 for kind in control data; do
   [ "$kind" = control ] && want=$((count / 2)) || want=$((count - count / 2))
 
-  # The first operator of the list found right of the assignment is changed once
+  # The first operator of the list found right of the assignment is changed
+  # once. Where there is none, a plain copy into a one-bit name is inverted.
   rows=$(candidates | awk -F'\t' -v kind="$kind" '$4 == kind' | shuf --random-source=<(random) |
     awk -F'\t' -v want="$want" -v id="$id" -v used="$used" '
+      function one_bit(file, name,  line, count, names, n) {
+        if (!(file in read)) {
+          read[file]
+          while ((getline line < file) > 0) {
+            if (line !~ /^[[:space:]]*(input|output|wire|reg)[[:space:]]/ || line ~ /\[/) continue
+            sub(/\/\/.*/, "", line)
+            sub(/=.*/, "", line)
+            sub(/^[[:space:]]*((input|output|wire|reg)[[:space:]]+)+/, "", line)
+            count = split(line, names, /[[:space:],;]+/)
+            for (n = 1; n <= count; n++) if (names[n] != "") bit[file, names[n]]
+          }
+          close(file)
+        }
+        return (file, name) in bit
+      }
       BEGIN {
         split("== != && || <= >= _+_1 _-_1 1'\''b1 1'\''b0 _&_ _|_ _^_ ~", olds, " ")
         split("!= == || && < > _-_1 _+_1 1'\''b0 1'\''b1 _|_ _&_ _&_ _", news, " ")
@@ -112,6 +129,7 @@ for kind in control data; do
             match(text, /^[[:space:]]*assign[[:space:]]+[^=]*=[[:space:]]*/))
           lhs = substr(text, 1, RLENGTH)
         rhs = substr(text, length(lhs) + 1)
+        mutated = ""
         for (i = 1; i in olds; i++) {
           old = olds[i]
           new = news[i]
@@ -120,12 +138,20 @@ for kind in control data; do
           if (new == " ") new = ""
           if (at = index(rhs, old)) {
             mutated = lhs substr(rhs, 1, at - 1) new substr(rhs, at + length(old))
-            sub(/^[[:space:]]*/, "", text)
-            sub(/^[[:space:]]*/, "", mutated)
-            printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n", ++id, $1, $2, $4, $3, text, mutated
-            got++
             break
           }
+        }
+        target = lhs
+        sub(/^[[:space:]]*(assign[[:space:]]+)?/, "", target)
+        sub(/[[:space:]]*<?=[[:space:]]*$/, "", target)
+        if (mutated == "" && rhs ~ /^[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*;[[:space:]]*$/ &&
+            target ~ /^[A-Za-z_][A-Za-z0-9_]*$/ && one_bit($1, target))
+          mutated = lhs "!" rhs
+        if (mutated != "") {
+          sub(/^[[:space:]]*/, "", text)
+          sub(/^[[:space:]]*/, "", mutated)
+          printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n", ++id, $1, $2, $4, $3, text, mutated
+          got++
         }
       }')
   [ -z "$rows" ] || { echo "$rows" >> "$table"; id=$((id + $(wc -l <<< "$rows"))); }
