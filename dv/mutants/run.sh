@@ -2,7 +2,8 @@
 # Run the deliberate test bugs of the mutant table, each on its own copy of the tree: run.sh [ID ...]
 #
 # Environment: JOBS, MUTANT_PARALLEL (rows at once, JOBS / 2 unless given),
-# MUTANT_TIMEOUT (wall-clock seconds per test run), MUTANT_CXXFLAGS,
+# MUTANT_TIMEOUT (wall-clock seconds per test run), MUTANT_PROOF_TIMEOUT (per
+# equivalence proof), MUTANT_CXXFLAGS,
 # MUTANT_WORK and MUTANT_TABLE (another table, to try the runner itself).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -12,7 +13,7 @@ cd "$(dirname "$0")/../.."
 unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL
 waivers=$PWD/dv/mutants/waivers.tsv
 export table=${MUTANT_TABLE:-$PWD/dv/mutants/table.tsv} work=${MUTANT_WORK:-$PWD/build/mutants}
-export limit=${MUTANT_TIMEOUT:-600} cxxflags=${MUTANT_CXXFLAGS:--O1 -std=c++17}
+export limit=${MUTANT_TIMEOUT:-600} proof_limit=${MUTANT_PROOF_TIMEOUT:-1800} cxxflags=${MUTANT_CXXFLAGS:--O1 -std=c++17}
 parallel=${MUTANT_PARALLEL:-$((${JOBS:-$(nproc)} / 2))}
 [ "$parallel" -ge 1 ] || parallel=1
 
@@ -71,8 +72,8 @@ run_row() {
     ! apply_row "$control" "$cfile" "$cline" "$cold" "$cnew"; then
     echo proof-failed > "$copy/result"
     echo "control row $(cat "$proofs/$id.control" 2> /dev/null) could not be applied" > "$copy/reason"
-  elif JOBS=2 timeout "$limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$copy" "$copy/equiv" PASS > "$copy/proof.log" 2>&1 &&
-    JOBS=2 timeout "$limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$control" "$control/equiv" FAIL > "$copy/control.log" 2>&1; then
+  elif JOBS=2 timeout "$proof_limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$copy" "$copy/equiv" PASS > "$copy/proof.log" 2>&1 &&
+    JOBS=2 timeout "$proof_limit" "$work/base/dv/mutants/equiv.sh" "$proofs/$id.eqy" "$work/base" "$control" "$control/equiv" FAIL > "$copy/control.log" 2>&1; then
     echo proved > "$copy/result"
   else
     echo proof-failed > "$copy/result"
