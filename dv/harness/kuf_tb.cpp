@@ -34,6 +34,7 @@ bool config_of_word(uint32_t word, kuf::Config& config) {
   config.streams = static_cast<int>((word & KUF_CFG_STREAMS_MASK) >> KUF_CFG_STREAMS_SHIFT) + 1;
   config.logical_output = (word & KUF_CFG_LOGICAL) != 0;
   config.correlation = (word & KUF_CFG_CORR) != 0;
+  config.leak = (word & KUF_CFG_LEAK) != 0;
   return true;
 }
 
@@ -55,7 +56,7 @@ uint32_t config_word(const kuf::Config& config) {
   return KUF_CFG_VALUE(config.distance, config.window, static_cast<unsigned>(config.basis),
                        config.code_capacity, config.erasure, config.streams,
                        config.logical_output) |
-         (config.correlation ? KUF_CFG_CORR : 0u);
+         (config.correlation ? KUF_CFG_CORR : 0u) | (config.leak ? KUF_CFG_LEAK : 0u);
 }
 
 std::vector<std::pair<int, int>> boundary_pairs(int distance) {
@@ -91,30 +92,65 @@ Code::Code(int distance) : d(distance), stabilizers((distance * distance - 1) / 
   }
 }
 
-int Code::packet_words(bool erasure) const {
-  return 2 * section_words(stabilizers) + (erasure ? section_words(d * d) : 0);
+int Code::packet_words(bool erasure, bool leak) const {
+  const int stab_words = section_words(stabilizers);
+  const int data_words = section_words(d * d);
+  return 2 * stab_words + (erasure ? data_words : 0) + (leak ? data_words + 2 * stab_words : 0);
 }
 
-std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure) {
-  const int stab_words = code.section_words(code.stabilizers);
-  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(erasure)), 0);
-  for (int k = 0; k < code.stabilizers; ++k) {
-    if (round.x[k]) words[k / 64] |= 1ULL << (k % 64);
-    if (round.z[k]) words[stab_words + k / 64] |= 1ULL << (k % 64);
+namespace {
+
+// One section of flags from its first word; bits past the end of a short vector are 0
+void pack_section(std::vector<uint64_t>& words, int first, const std::vector<uint8_t>& bits,
+                  int count) {
+  for (int k = 0; k < count && k < static_cast<int>(bits.size()); ++k) {
+    if (bits[static_cast<size_t>(k)]) words[static_cast<size_t>(first + k / 64)] |= 1ULL << (k % 64);
   }
+}
+
+}  // namespace
+
+std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure,
+                                 bool leak) {
+  const int stab_words = code.section_words(code.stabilizers);
+  const int data_words = code.section_words(code.d * code.d);
+  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(erasure, leak)), 0);
+  pack_section(words, 0, round.x, code.stabilizers);
+  pack_section(words, stab_words, round.z, code.stabilizers);
+  int next = 2 * stab_words;
   if (erasure) {
-    for (int k = 0; k < code.d * code.d; ++k) {
-      if (round.erasure[k]) words[2 * stab_words + k / 64] |= 1ULL << (k % 64);
-    }
+    pack_section(words, next, round.erasure, code.d * code.d);
+    next += data_words;
+  }
+  if (leak) {
+    pack_section(words, next, round.leak_data, code.d * code.d);
+    pack_section(words, next + data_words, round.leak_meas_x, code.stabilizers);
+    pack_section(words, next + data_words + stab_words, round.leak_meas_z, code.stabilizers);
   }
   return words;
 }
 
+void pad_leak_sections(const Code& code, std::vector<uint64_t>& words, bool erasure) {
+  const int stab_words = code.section_words(code.stabilizers);
+  const int data_words = code.section_words(code.d * code.d);
+  const int first = 2 * stab_words + (erasure ? data_words : 0);
+  auto fill = [&](int word, int bits, int count) {
+    for (int k = bits; k < count * 64; ++k) {
+      words[static_cast<size_t>(word + k / 64)] |= 1ULL << (k % 64);
+    }
+  };
+  fill(first, code.d * code.d, data_words);
+  fill(first + data_words, code.stabilizers, stab_words);
+  fill(first + data_words + stab_words, code.stabilizers, stab_words);
+}
+
 // Noise source
 
-void StreamSource::start_run(int distance, bool erasure) {
+void StreamSource::start_run(int distance, bool erasure, bool leak) {
   if (!code_ || code_->d != distance) code_ = std::make_shared<Code>(distance);
   erasure_ = erasure;
+  leak_ = leak;
+  returning_.assign(distance * distance, 0);
   x_errors_.assign(distance * distance, 0);
   z_errors_.assign(distance * distance, 0);
 }
@@ -126,6 +162,11 @@ kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, boo
   kuf::RoundInput round;
   round.final = final;
   if (erasure_) round.erasure.assign(qubits, 0);
+  if (leak_) {
+    round.leak_data.assign(qubits, 0);
+    round.leak_meas_x.assign(code.stabilizers, 0);
+    round.leak_meas_z.assign(code.stabilizers, 0);
+  }
 
   // Data errors, then erasures that replace the qubit by a random Pauli
   const bool pauli = noise.pauli();
@@ -149,6 +190,23 @@ kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, boo
     }
   }
 
+  // Leaked data qubits: a random Pauli in the round they leak, flagged, and
+  // another as they return in the next round
+  if (leak_) {
+    for (int q = 0; q < qubits; ++q) {
+      const bool leaks = rng.chance(noise.leak);
+      if (!returning_[q] && !leaks) continue;
+      if (leaks) round.leak_data[q] = 1;
+      const int draws = (returning_[q] ? 1 : 0) + (leaks ? 1 : 0);
+      for (int n = 0; n < draws; ++n) {
+        const int pauli = rng.below(4);
+        if (pauli == 1 || pauli == 2) x_errors_[q] ^= 1;
+        if (pauli == 2 || pauli == 3) z_errors_[q] ^= 1;
+      }
+      returning_[q] = leaks ? 1 : 0;
+    }
+  }
+
   // Stabilizer measurements with measurement errors
   round.x.assign(code.stabilizers, 0);
   round.z.assign(code.stabilizers, 0);
@@ -159,6 +217,15 @@ kuf::RoundInput StreamSource::next_round(Rng& rng, const NoiseParams& noise, boo
     for (int q : code.z_qubits[k]) z ^= x_errors_[q];
     if (!perfect && rng.chance(noise.meas)) x ^= 1;
     if (!perfect && rng.chance(noise.meas)) z ^= 1;
+    // A leaked measure qubit gives a random outcome, never in a perfect round
+    if (leak_ && !perfect && rng.chance(noise.leak)) {
+      round.leak_meas_x[k] = 1;
+      x ^= static_cast<uint8_t>(rng.below(2));
+    }
+    if (leak_ && !perfect && rng.chance(noise.leak)) {
+      round.leak_meas_z[k] = 1;
+      z ^= static_cast<uint8_t>(rng.below(2));
+    }
     round.x[k] = x;
     round.z[k] = z;
   }
@@ -172,6 +239,11 @@ kuf::RoundInput StreamSource::all_fire_round(bool final) {
   round.x.assign(code.stabilizers, 1);
   round.z.assign(code.stabilizers, 1);
   if (erasure_) round.erasure.assign(code.d * code.d, 0);
+  if (leak_) {
+    round.leak_data.assign(code.d * code.d, 0);
+    round.leak_meas_x.assign(code.stabilizers, 0);
+    round.leak_meas_z.assign(code.stabilizers, 0);
+  }
   return round;
 }
 
@@ -300,6 +372,10 @@ void Harness::new_model(const kuf::Config& config) {
   window_corr_.clear();
   round_epoch_.clear();
   round_flags_.clear();
+  round_leak_.clear();
+  round_held_.clear();
+  for (auto& held : held_flags_) held.clear();
+  leak_rounds = 0;
   x_marks_.clear();
   service_.clear();
   ended_settings_.clear();
@@ -635,10 +711,12 @@ void Harness::on_first_beat(const PacketRef& packet) {
   }
   const kuf::Config& set = packet->epoch->config;
   if (packet->fate != Fate::Framing &&
-      (set.distance != packet->distance || set.erasure != packet->erasure)) {
+      (set.distance != packet->distance || set.erasure != packet->erasure ||
+       set.leak != packet->leak)) {
     throw Failure("packet of stream " + std::to_string(packet->stream) +
                   " was packed for distance " + std::to_string(packet->distance) +
-                  (packet->erasure ? " with" : " without") + " erasure, but its first beat at cycle " +
+                  (packet->erasure ? " with" : " without") + " erasure and" +
+                  (packet->leak ? " with" : " without") + " LEAK, but its first beat at cycle " +
                   std::to_string(cycle_) + " carries epoch " + std::to_string(packet->epoch->number) +
                   " at distance " + std::to_string(set.distance) + " (the case wrote a format "
                   "change while its packets were on their way)");
@@ -659,12 +737,16 @@ void Harness::on_last_beat(const PacketRef& packet) {
       push_packet(packet);
       break;
     case Fate::Framing:
-      if (packet->stream < packet->epoch->config.streams) check_end_mark(packet);
+      if (packet->stream < packet->epoch->config.streams) {
+        check_end_mark(packet);
+        note_drop(packet);
+      }
       model_->drop_round(packet->stream, kuf::DropCause::Framing, packet->final, packet->epoch);
       packet->resolved = true;
       break;
     case Fate::Overflow:
       check_end_mark(packet);
+      note_drop(packet);
       model_->drop_round(packet->stream, kuf::DropCause::Overflow, packet->final, packet->epoch);
       packet->resolved = true;
       break;
@@ -679,9 +761,49 @@ void Harness::push_packet(const PacketRef& packet) {
   const std::pair<int, uint32_t> key{packet->stream, static_cast<uint32_t>(packet->seq)};
   in_cycle_[key] = packet->last_cycle;
   round_epoch_[key] = packet->epoch;
-  if (!packet->round.erasure.empty()) round_flags_[key] = packet->round.erasure;
+  const kuf::RoundInput& round = packet->round;
+  const bool leak = packet->epoch->config.leak;
+  std::vector<uint8_t>& held = held_flags_[static_cast<size_t>(packet->stream)];
+
+  // Stored flags: the round's erasure and data-qubit flags and the held
+  // flags of the stream's last accepted round
+  if (!round.erasure.empty() || leak) {
+    const size_t qubits = static_cast<size_t>(packet->distance * packet->distance);
+    std::vector<uint8_t> stored(qubits, 0);
+    std::vector<uint8_t> carried(qubits, 0);
+    for (size_t q = 0; q < qubits; ++q) {
+      if (q < round.erasure.size()) stored[q] |= round.erasure[q];
+      if (q < round.leak_data.size()) stored[q] |= round.leak_data[q];
+      if (leak && q < held.size() && held[q]) {
+        carried[q] = 1;
+        stored[q] = 1;
+      }
+    }
+    round_flags_[key] = stored;
+    if (std::count(carried.begin(), carried.end(), 1)) round_held_[key] = carried;
+  }
+  if (leak) {
+    round_leak_[key] = {round.leak_meas_x, round.leak_meas_z, round.leak_data};
+    const bool flagged = std::count(round.leak_data.begin(), round.leak_data.end(), 1) ||
+                         std::count(round.leak_meas_x.begin(), round.leak_meas_x.end(), 1) ||
+                         std::count(round.leak_meas_z.begin(), round.leak_meas_z.end(), 1);
+    if (flagged) {
+      ++leak_rounds;
+      cover["leak_round"]++;
+      if (packet->final) cover["leak_final_round"]++;
+    }
+  }
+  held = leak && !packet->final ? round.leak_data : std::vector<uint8_t>();
   model_->push_round(packet->stream, packet->round, packet->epoch);
   packet->resolved = true;
+}
+
+// A dropped round leaves the held flags, and a dropped final packet ends the run
+void Harness::note_drop(const PacketRef& packet) {
+  if (packet->stream < 0 || packet->stream >= kuf::kStreams) return;
+  std::vector<uint8_t>& held = held_flags_[static_cast<size_t>(packet->stream)];
+  if (std::count(held.begin(), held.end(), 1)) cover["leak_held_over_drop"]++;
+  if (packet->final) held.clear();
 }
 
 // A dropped final packet ends the next window formed after it, and windows
@@ -726,6 +848,7 @@ void Harness::resolve_packet(const PacketRef& packet, bool accepted) {
     return;
   }
   check_end_mark(packet);
+  note_drop(packet);
   model_->drop_round(packet->stream, kuf::DropCause::Overflow, packet->final, packet->epoch);
   packet->resolved = true;
 }
@@ -1105,7 +1228,7 @@ void Harness::reset_block(int cycles, bool mid_traffic) {
 
 PacketRef Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final,
                                   Fate fate, const kuf::RoundInput* round, int distance,
-                                  bool erasure) {
+                                  bool erasure, bool leak) {
   PacketRef packet = std::make_shared<Packet>();
   packet->stream = stream;
   packet->final = final;
@@ -1114,6 +1237,7 @@ PacketRef Harness::enqueue_packet(int stream, const std::vector<uint64_t>& words
   packet->distance = distance;
   packet->erasure = erasure;
   if (fate != Fate::Framing && !round) throw Failure("a well-formed packet needs its round");
+  packet->leak = leak;
   if (fate == Fate::Accept) ++unpushed_.at(static_cast<size_t>(stream));
   for (size_t i = 0; i < words.size(); ++i) {
     Beat beat;
@@ -1557,6 +1681,11 @@ void Harness::check_marks(int stream, kuf::Basis basis, const kuf::WindowDecoder
                      round_epoch_.lower_bound({stream, stat.first_seq}));
   round_flags_.erase(round_flags_.lower_bound({stream, 0}),
                      round_flags_.lower_bound({stream, stat.first_seq}));
+  round_leak_.erase(round_leak_.lower_bound({stream, 0}),
+                    round_leak_.lower_bound({stream, stat.first_seq}));
+  round_held_.erase(round_held_.lower_bound({stream, 0}),
+                    round_held_.lower_bound({stream, stat.first_seq}));
+  if (epoch->second->config.leak) check_time_erasures(stream, basis, decoder, where);
 
   const kuf::Basis array_basis = basis == kuf::Basis::Z ? kuf::Basis::Z : kuf::Basis::X;
   const std::vector<std::pair<int, int>> pairs = boundary_pairs(d);
@@ -1763,6 +1892,81 @@ void Harness::compute_latency() {
     if (!missing.count(item.first)) latency.samples.push_back(item.second);
   }
   latency_missing = missing.size();
+}
+
+// Time erasures of a LEAK window: the measure-qubit flags of its basis at
+// each layer's tiles, none on the newest layer of a final window or in
+// code-capacity mode. Cover points of the data-qubit flags by layer.
+void Harness::check_time_erasures(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder,
+                                  const std::string& where) {
+  const kuf::WindowSpec& spec = decoder.spec();
+  const int per_row = (spec.distance - 1) / 2;
+  const int slots = decoder.geometry().slots();
+  const int pauli = basis == kuf::Basis::Z ? 1 : 0;
+  const uint32_t first = model_->window_stats().back().first_seq;
+  auto tiles = [](const kuf::TileBits& bits) {
+    std::string text;
+    for (size_t t = 0; t < bits.size(); ++t) {
+      if (bits[t]) text += (text.empty() ? "" : ",") + std::to_string(t);
+    }
+    return "{" + text + "}";
+  };
+  cover[spec.code_capacity ? "leak_codecap" : "leak_window"]++;
+  for (int l = 0; l < spec.layers; ++l) {
+    const std::pair<int, uint32_t> key{stream, first + static_cast<uint32_t>(l)};
+    const auto flags = round_leak_.find(key);
+    const bool newest = l == spec.layers - 1;
+    kuf::TileBits want;
+    if (flags != round_leak_.end()) {
+      const std::vector<uint8_t>& meas = flags->second[static_cast<size_t>(pauli)];
+      bool any = false;
+      for (size_t k = 0; k < meas.size(); ++k) {
+        if (!meas[k]) continue;
+        any = true;
+        const int index = static_cast<int>(k);
+        if (!spec.code_capacity && !(newest && spec.final)) {
+          want.set(static_cast<size_t>((index / per_row) * slots + index % per_row));
+        }
+        if (index / per_row != index % per_row) cover["leak_meas_off_diagonal"]++;
+      }
+      if (any) {
+        if (spec.code_capacity) cover["leak_meas_codecap"]++;
+        else if (newest && spec.final) cover["leak_meas_final_ignored"]++;
+        else if (newest) cover["leak_meas_open_boundary"]++;
+        else if (l == 0) cover["leak_meas_first_layer"]++;
+        else if (l == spec.commit_layers - 1) cover["leak_meas_last_commit"]++;
+        else cover["leak_meas_layer"]++;
+        if (std::count(meas.begin(), meas.end(), 1) == static_cast<long>(meas.size())) {
+          cover["leak_meas_every"]++;
+        }
+      }
+      const std::vector<uint8_t>& data = flags->second[2];
+      if (std::count(data.begin(), data.end(), 1)) {
+        if (newest && !spec.final) cover["leak_data_newest"]++;
+        else if (l == spec.commit_layers - 1 && spec.commit_layers < spec.layers) {
+          cover["leak_data_last_commit"]++;
+        } else {
+          cover[l < spec.commit_layers ? "leak_data_commit" : "leak_data_buffer"]++;
+        }
+      }
+    }
+    const auto carried = round_held_.find(key);
+    if (carried != round_held_.end()) {
+      if (l == 0) cover["leak_held_first_layer"]++;
+      if (l == spec.commit_layers && spec.commit_layers < spec.layers) {
+        cover["leak_held_into_buffer"]++;
+      }
+    }
+    const kuf::TileBits seen =
+        l < static_cast<int>(spec.time_erasures.size()) ? spec.time_erasures[l] : kuf::TileBits();
+    if (seen != want) {
+      throw Failure("time erasures of layer " + std::to_string(l) + " differ from the " +
+                    (pauli ? "Z" : "X") + " measure-qubit flags in " + where + " (first seq " +
+                    std::to_string(first) + "), tiles\n  expected " + tiles(want) +
+                    "\n  model    " + tiles(seen));
+    }
+    if (seen.any()) cover["leak_time_edge"]++;
+  }
 }
 
 }  // namespace tb

@@ -60,7 +60,7 @@ struct Code {
   std::vector<std::vector<int>> x_qubits;
   std::vector<std::vector<int>> z_qubits;
   int section_words(int bits) const { return (bits + 63) / 64; }
-  int packet_words(bool erasure) const;
+  int packet_words(bool erasure, bool leak = false) const;
   int mask_words() const { return section_words(d * d); }
 };
 
@@ -75,13 +75,15 @@ struct NoiseParams {
   double px = 0.0;
   double py = 0.0;
   double pz = 0.0;
+  // Leakage of every data and measure qubit per round, drawn with LEAK on
+  double leak = 0.0;
   bool pauli() const { return px > 0.0 || py > 0.0 || pz > 0.0; }
 };
 
 class StreamSource {
  public:
   StreamSource() = default;
-  void start_run(int distance, bool erasure);
+  void start_run(int distance, bool erasure, bool leak = false);
   // Next raw round; a perfect round has no measurement error
   kuf::RoundInput next_round(Rng& rng, const NoiseParams& noise, bool final, bool perfect);
   kuf::RoundInput all_fire_round(bool final);
@@ -94,11 +96,17 @@ class StreamSource {
  private:
   std::shared_ptr<Code> code_;
   bool erasure_ = false;
+  bool leak_ = false;
+  std::vector<uint8_t> returning_;  // data qubits that leaked in the last round
   std::vector<uint8_t> x_errors_;
   std::vector<uint8_t> z_errors_;
 };
 
-std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure);
+// With leak, the three flag sections follow, empty vectors packed as zero
+std::vector<uint64_t> pack_round(const Code& code, const kuf::RoundInput& round, bool erasure,
+                                 bool leak = false);
+// Sets every bit past the code in the three flag sections, which the block must ignore
+void pad_leak_sections(const Code& code, std::vector<uint64_t>& words, bool erasure);
 
 // What the case expects of a packet: accepted, dropped for framing or for
 // overflow, or classified later from DROP_OVF (and cut by a reset if never
@@ -112,6 +120,7 @@ struct Packet {
   kuf::RoundInput round;
   int distance = 0;  // format the packet was packed for
   bool erasure = false;
+  bool leak = false;
   kuf::EpochRef epoch;  // taken when its first beat is accepted
   uint64_t first_cycle = 0;
   uint64_t last_cycle = 0;
@@ -267,7 +276,8 @@ class Harness {
 
   // AXI4-Stream input
   PacketRef enqueue_packet(int stream, const std::vector<uint64_t>& words, bool final, Fate fate,
-                           const kuf::RoundInput* round, int distance, bool erasure);
+                           const kuf::RoundInput* round, int distance, bool erasure,
+                           bool leak = false);
   // Sequence number the next accepted packet of a stream will take
   uint32_t expected_seq(int stream) const { return model_->next_seq(stream) + unpushed_[stream]; }
   // Hands a packet of unknown fate to the model once the case knows it
@@ -311,6 +321,9 @@ class Harness {
   LatencyStats latency;
   uint64_t records_checked = 0;
   uint64_t windows_checked = 0;
+
+  // Accepted rounds with a leakage flag inside the code, since reset
+  uint64_t leak_rounds = 0;
 
   // Run bookkeeping for the residual-syndrome check
   struct RunCheck {
@@ -480,6 +493,14 @@ class Harness {
   // stream's last X window, for the mark check
   std::map<std::pair<int, uint32_t>, kuf::EpochRef> round_epoch_;
   std::map<std::pair<int, uint32_t>, std::vector<uint8_t>> round_flags_;
+  // Leakage flags of every pushed round, and each stream's held
+  // data-qubit flags of its last accepted round
+  std::map<std::pair<int, uint32_t>, std::array<std::vector<uint8_t>, 3>> round_leak_;  // X, Z, data
+  std::array<std::vector<uint8_t>, kuf::kStreams> held_flags_;
+  std::map<std::pair<int, uint32_t>, std::vector<uint8_t>> round_held_;
+  void check_time_erasures(int stream, kuf::Basis basis, const kuf::WindowDecoder& decoder,
+                           const std::string& where);
+  void note_drop(const PacketRef& packet);
   std::map<int, MarkWindow> x_marks_;
   std::map<std::tuple<int, int, uint32_t>, uint64_t> out_cycle_;
   std::map<std::tuple<int, int, uint32_t>, size_t> window_by_first_;

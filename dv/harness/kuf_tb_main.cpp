@@ -48,6 +48,13 @@ struct StreamState {
   std::vector<std::pair<bool, int>> pending_errors;
   std::vector<int> pending_erasures;
   std::vector<Placement> pending_placements;
+
+  // LEAK format of the run, and flags and outcome flips for the next round
+  bool leak = false;
+  std::vector<int> pending_leak_data;
+  std::vector<int> pending_leak_meas[2];
+  std::vector<int> pending_flips[2];
+  bool pending_pad = false;
 };
 
 class CaseRunner {
@@ -68,6 +75,10 @@ class CaseRunner {
   void step_config(const Step& step);
   void step_weights(const Step& step);
   kuf::RoundInput make_round(int stream, bool final, bool allfire);
+  void start_source(int stream);
+  std::vector<uint64_t> pack(int stream, const kuf::RoundInput& round);
+  void step_leak(const Step& step);
+  void step_flip(const Step& step);
   void send_round(int stream, bool final, bool allfire, bool read_id_first,
                   const kuf::RoundInput* given = nullptr);
   bool send_round_confirmed(int stream, bool final);
@@ -76,6 +87,7 @@ class CaseRunner {
   void check_state();
   void check_placements();
   void step_error(const Step& step);
+  void place_next_round(const Step& step, int stream);
   void step_reset_at(const Step& step);
   void step_run(const Step& step);
   void step_paced_run(const Step& step);
@@ -133,6 +145,8 @@ class CaseRunner {
   std::vector<std::string> deferred_;
   std::vector<Placement> placements_;
   double minutes_override_ = -1.0;
+  // LEAK_ROUNDS is read only in cases that turn LEAK on, so the others keep their timing
+  bool leak_seen_ = false;
 
   // Model totals at the last CLR_COUNTERS, which the block's counters no longer hold
   struct CounterBase {
@@ -141,6 +155,7 @@ class CaseRunner {
     uint64_t steps = 0;
     uint64_t overflow = 0;
     uint64_t framing = 0;
+    uint64_t leak_rounds = 0;
   } counter_base_;
   CounterBase model_totals() const;
 };
@@ -241,6 +256,7 @@ kuf::Config CaseRunner::parse_config(const Step& step, const kuf::Config& base) 
   config.streams = static_cast<int>(number(step, "streams", base.streams));
   config.logical_output = number(step, "logical", base.logical_output) != 0;
   config.correlation = number(step, "corr", base.correlation) != 0;
+  config.leak = number(step, "leak", base.leak) != 0;
   return config;
 }
 
@@ -391,7 +407,101 @@ kuf::RoundInput CaseRunner::make_round(int stream, bool final, bool allfire) {
     tb_->cover["erase_directed"]++;
   }
   state.pending_erasures.clear();
+
+  // Flags and flips placed by the case
+  const int stabilizers = state.source.code().stabilizers;
+  for (int qubit : state.pending_leak_data) {
+    expect(!round.leak_data.empty(), "a leak step needs LEAK on in the packet format");
+    expect(qubit >= 0 && qubit < static_cast<int>(round.leak_data.size()),
+           "leak data=" + std::to_string(qubit) + " is outside the code");
+    round.leak_data[static_cast<size_t>(qubit)] = 1;
+    tb_->cover["leak_data_directed"]++;
+  }
+  for (int pauli = 0; pauli < 2; ++pauli) {
+    std::vector<uint8_t>& flags = pauli ? round.leak_meas_z : round.leak_meas_x;
+    std::vector<uint8_t>& outcomes = pauli ? round.z : round.x;
+    for (int index : state.pending_leak_meas[pauli]) {
+      expect(!flags.empty(), "a leak step needs LEAK on in the packet format");
+      expect(index >= 0 && index < stabilizers, "leak stabilizer " + std::to_string(index) +
+                                                    " is outside the code");
+      flags[static_cast<size_t>(index)] = 1;
+      tb_->cover["leak_meas_directed"]++;
+    }
+    for (int index : state.pending_flips[pauli]) {
+      expect(index >= 0 && index < stabilizers,
+             "flip stabilizer " + std::to_string(index) + " is outside the code");
+      outcomes[static_cast<size_t>(index)] ^= 1;
+      tb_->cover["flip_directed"]++;
+    }
+    state.pending_leak_meas[pauli].clear();
+    state.pending_flips[pauli].clear();
+  }
+  state.pending_leak_data.clear();
   return round;
+}
+
+// A new run in the format the next packet will carry
+void CaseRunner::start_source(int stream) {
+  StreamState& state = streams_[stream];
+  const kuf::Config& format = tb_->model().next_packet_config();
+  state.leak = format.leak;
+  state.source.start_run(format.distance, format.erasure, format.leak);
+}
+
+// Packet of a round in its run's format, with the bits past the code set when the case asks
+std::vector<uint64_t> CaseRunner::pack(int stream, const kuf::RoundInput& round) {
+  StreamState& state = streams_[stream];
+  const bool erasure = !round.erasure.empty();
+  std::vector<uint64_t> words = tb::pack_round(state.source.code(), round, erasure, state.leak);
+  if (state.pending_pad) {
+    tb::pad_leak_sections(state.source.code(), words, erasure);
+    state.pending_pad = false;
+    tb_->cover["leak_padding"]++;
+  }
+  return words;
+}
+
+// Leakage flags for the next round of a stream: data= lists data qubits
+// (physical r * d + c), x= and z= list measure qubits in packet order, or
+// all of them with all. flip=1 also flips the outcome of each listed measure
+// qubit, pad=1 sets the bits past the code in the three flag sections, and
+// where= and layer= place the round as for an error.
+void CaseRunner::step_leak(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  StreamState& state = streams_[stream];
+  const int d = tb_->model().next_packet_config().distance;
+  const int stabilizers = (d * d - 1) / 2;
+  if (step.args.count("data")) {
+    for (int qubit : list(step, "data", {})) state.pending_leak_data.push_back(qubit);
+  }
+  const char* keys[2] = {"x", "z"};
+  for (int pauli = 0; pauli < 2; ++pauli) {
+    const std::string value = arg(step, keys[pauli], "");
+    if (value.empty()) continue;
+    std::vector<int> indices;
+    if (value == "all") {
+      for (int k = 0; k < stabilizers; ++k) indices.push_back(k);
+    } else {
+      indices = list(step, keys[pauli], {});
+    }
+    for (int index : indices) {
+      state.pending_leak_meas[pauli].push_back(index);
+      if (number(step, "flip", 0) != 0) state.pending_flips[pauli].push_back(index);
+    }
+  }
+  if (number(step, "pad", 0) != 0) state.pending_pad = true;
+  place_next_round(step, stream);
+}
+
+// Measurement errors in the next round of a stream: x= and z= list stabilizers in packet order
+void CaseRunner::step_flip(const Step& step) {
+  const int stream = static_cast<int>(number(step, "stream", 0));
+  StreamState& state = streams_[stream];
+  const char* keys[2] = {"x", "z"};
+  for (int pauli = 0; pauli < 2; ++pauli) {
+    if (!step.args.count(keys[pauli])) continue;
+    for (int index : list(step, keys[pauli], {})) state.pending_flips[pauli].push_back(index);
+  }
 }
 
 void CaseRunner::start_run_bookkeeping(int stream, uint32_t seq) {
@@ -436,15 +546,19 @@ void CaseRunner::send_round(int stream, bool final, bool allfire, bool read_id_f
   const bool start = !state.run_open;
   if (start) {
     tb_->wait_input_idle();
-    const kuf::Config& format = tb_->model().next_packet_config();
-    state.source.start_run(format.distance, format.erasure);
+    start_source(stream);
     start_run_bookkeeping(stream, tb_->model().next_seq(stream));
   }
-  const kuf::RoundInput round = given ? *given : make_round(stream, final, allfire);
+  kuf::RoundInput round = given ? *given : make_round(stream, final, allfire);
+  if (!state.leak) {
+    round.leak_data.clear();
+    round.leak_meas_x.clear();
+    round.leak_meas_z.clear();
+  }
   const int distance = state.source.distance();
   const bool erasure = !round.erasure.empty();
-  tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
-                      tb::Fate::Accept, &round, distance, erasure);
+  tb_->enqueue_packet(stream, pack(stream, round), final, tb::Fate::Accept, &round, distance,
+                      erasure, state.leak);
   if (read_id_first) {
     expect(tb_->read(KUF_REG_ID, true) == KUF_ID_VALUE,
            "ID read in the first cycle after reset returns a wrong value");
@@ -488,17 +602,14 @@ bool CaseRunner::send_round_confirmed(int stream, bool final) {
   StreamState& state = streams_[stream];
   const bool start = !state.run_open;
   tb_->wait_input_idle();
-  if (start) {
-    const kuf::Config& format = tb_->model().next_packet_config();
-    state.source.start_run(format.distance, format.erasure);
-  }
+  if (start) start_source(stream);
   const kuf::RoundInput round = make_round(stream, final, false);
   const int distance = state.source.distance();
   const bool erasure = !round.erasure.empty();
   const uint32_t seq = tb_->model().next_seq(stream);
-  const tb::PacketRef packet =
-      tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
-                          tb::Fate::Unknown, &round, distance, erasure);
+  const tb::PacketRef packet = tb_->enqueue_packet(stream, pack(stream, round), final,
+                                                   tb::Fate::Unknown, &round, distance, erasure,
+                                                   state.leak);
   tb_->wait_input_idle();
   tb_->idle(300);
   const uint32_t overflow = tb_->read(KUF_REG_DROP_OVF);
@@ -713,7 +824,7 @@ void CaseRunner::step_bad_packet(const Step& step) {
   tb_->wait_input_idle();
   const kuf::Config format = tb_->model().next_packet_config();
   tb::Code code(format.distance);
-  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(format.erasure)));
+  std::vector<uint64_t> words(static_cast<size_t>(code.packet_words(format.erasure, format.leak)));
   for (uint64_t& word : words) word = tb_->rng().next();
   int tid = stream;
   if (kind == "short") words.pop_back();
@@ -728,7 +839,7 @@ void CaseRunner::step_bad_packet(const Step& step) {
            "STATUS.BUSY is high before the packet, so reads around it would show nothing");
   }
   const tb::PacketRef packet = tb_->enqueue_packet(tid, words, final, tb::Fate::Framing, nullptr,
-                                                   format.distance, format.erasure);
+                                                   format.distance, format.erasure, format.leak);
 
   // One STATUS read at once, checked for its cycle and for BUSY
   auto busy_read = [&](const std::string& name, bool want) {
@@ -798,8 +909,8 @@ void CaseRunner::step_overflow_round(const Step& step) {
   const kuf::RoundInput round = make_round(stream, final, false);
   const bool erasure = !round.erasure.empty();
   const tb::PacketRef packet =
-      tb_->enqueue_packet(stream, tb::pack_round(state.source.code(), round, erasure), final,
-                          tb::Fate::Overflow, &round, state.source.distance(), erasure);
+      tb_->enqueue_packet(stream, pack(stream, round), final, tb::Fate::Overflow, &round,
+                          state.source.distance(), erasure, state.leak);
   tb_->wait_input_idle();
   check_span(step, *packet);
   tb_->idle(100);
@@ -914,6 +1025,11 @@ void CaseRunner::step_error(const Step& step) {
   if (pauli != "z") state.pending_errors.push_back({true, qubit});
   if (pauli != "x") state.pending_errors.push_back({false, qubit});
   if (pauli == "y") tb_->cover["y_directed"]++;
+  place_next_round(step, stream);
+}
+
+// where= and layer= of an error or leak step, checked against the next round of the stream
+void CaseRunner::place_next_round(const Step& step, int stream) {
   Placement placement;
   placement.stream = stream;
   placement.region = arg(step, "where", "");
@@ -922,7 +1038,7 @@ void CaseRunner::step_error(const Step& step) {
   expect(placement.region.empty() || placement.region == "commit" || placement.region == "buffer",
          "where= takes commit or buffer");
   if (!placement.region.empty() || placement.layer >= 0) {
-    state.pending_placements.push_back(placement);
+    streams_[stream].pending_placements.push_back(placement);
   }
 }
 
@@ -1473,6 +1589,7 @@ CaseRunner::CounterBase CaseRunner::model_totals() const {
   }
   totals.overflow = model.dropped(kuf::DropCause::Overflow);
   totals.framing = model.dropped(kuf::DropCause::Framing);
+  totals.leak_rounds = tb_->leak_rounds;
   return totals;
 }
 
@@ -1485,8 +1602,9 @@ void CaseRunner::step_clear_counters() {
       {KUF_REG_WINDOWS, "WINDOWS"},       {KUF_REG_CLUSTERS, "CLUSTERS"},
       {KUF_REG_GROW_STEPS, "GROW_STEPS"}, {KUF_REG_DROP_OVF, "DROP_OVF"},
       {KUF_REG_DROP_FRAME, "DROP_FRAME"}, {KUF_REG_WORST_CYC, "WORST_CYC"},
-      {KUF_REG_WORST_WIN, "WORST_WIN"}};
+      {KUF_REG_WORST_WIN, "WORST_WIN"},   {KUF_REG_LEAK_ROUNDS, "LEAK_ROUNDS"}};
   for (const auto& counter : counters) {
+    if (counter.first == KUF_REG_LEAK_ROUNDS && !leak_seen_) continue;
     const uint32_t seen = tb_->read(counter.first);
     expect(seen == 0, std::string(counter.second) + " reads " + std::to_string(seen) +
                           " after CLR_COUNTERS");
@@ -1557,6 +1675,13 @@ void CaseRunner::check_state() {
   const uint32_t frame_drops = tb_->read(KUF_REG_DROP_FRAME);
   expect(frame_drops == want_framing, "DROP_FRAME " + std::to_string(frame_drops) +
                                           ", expected " + std::to_string(want_framing));
+  if (leak_seen_) {
+    const uint64_t want_leak = totals.leak_rounds - counter_base_.leak_rounds;
+    const uint32_t leak_rounds = tb_->read(KUF_REG_LEAK_ROUNDS);
+    expect(leak_rounds == want_leak, "LEAK_ROUNDS " + std::to_string(leak_rounds) +
+                                         ", expected " + std::to_string(want_leak));
+    if (want_leak > 0) tb_->cover["leak_rounds_checked"]++;
+  }
   if (windows > 0) {
     const uint32_t worst_win = tb_->read(KUF_REG_WORST_WIN);
     expect(tb_->read(KUF_REG_WORST_CYC) > 0, "WORST_CYC is 0 after decoded windows");
@@ -1579,6 +1704,7 @@ void CaseRunner::execute(const Step& step) {
     stagger_rule_ = true;
   } else if (name == "config") {
     step_config(step);
+    if (tb_->model().written().leak) leak_seen_ = true;
   } else if (name == "check_config") {
     tb_->verify_config();
   } else if (name == "wait_input") {
@@ -1626,6 +1752,8 @@ void CaseRunner::execute(const Step& step) {
     noise_.px = real(step, "px", 0.0);
     noise_.py = real(step, "py", 0.0);
     noise_.pz = real(step, "pz", 0.0);
+    noise_.leak = real(step, "leak", 0.0);
+    expect(noise_.leak >= 0.0 && noise_.leak <= 1.0, "leak= must be 0 to 1");
     expect(!noise_.pauli() || (noise_.data == 0.0 && !noise_.independent),
            "noise takes data= or px=, py= and pz=, not both");
     expect(noise_.px >= 0.0 && noise_.py >= 0.0 && noise_.pz >= 0.0 &&
@@ -1678,6 +1806,7 @@ void CaseRunner::execute(const Step& step) {
     expect(tb_->read(KUF_REG_WINDOWS) == 0, "WINDOWS is not 0 after reset");
     expect(tb_->read(KUF_REG_DROP_OVF) == 0, "DROP_OVF is not 0 after reset");
     expect(tb_->read(KUF_REG_DROP_FRAME) == 0, "DROP_FRAME is not 0 after reset");
+    expect(!leak_seen_ || tb_->read(KUF_REG_LEAK_ROUNDS) == 0, "LEAK_ROUNDS is not 0 after reset");
     expect(tb_->read(0x0fc) == 0, "an unmapped address does not read 0");
   } else if (name == "expect_pending") {
     const bool want = number(step, "value", 1) != 0;
@@ -1690,6 +1819,10 @@ void CaseRunner::execute(const Step& step) {
     // Erasure flag of one qubit in the next round only, with no error of its own
     const int stream = static_cast<int>(number(step, "stream", 0));
     streams_[stream].pending_erasures.push_back(static_cast<int>(number(step, "qubit", 0)));
+  } else if (name == "leak") {
+    step_leak(step);
+  } else if (name == "flip") {
+    step_flip(step);
   } else if (name == "partial") {
     // Opening beats of a packet that a reset will cut
     const int beats = static_cast<int>(number(step, "beats", 1));
@@ -1699,7 +1832,7 @@ void CaseRunner::execute(const Step& step) {
     const kuf::Config format = tb_->model().next_packet_config();
     kuf::RoundInput cut;
     tb_->enqueue_packet(static_cast<int>(number(step, "stream", 0)), words, false,
-                        tb::Fate::Unknown, &cut, format.distance, format.erasure);
+                        tb::Fate::Unknown, &cut, format.distance, format.erasure, format.leak);
     tb_->send_partial(beats);
   } else if (name == "expect_frame") {
     // The frame built from the mask records of the last run, against the qubits the case names
