@@ -85,15 +85,17 @@ class Case:
     # On the small builds, whose 16 round slots per stream fill when decodes
     # fall behind, the rounds come far enough apart for two decodes a window
     # on every stream, and the run must end with no round dropped for overflow.
+    def spacing(self, window):
+        if not self.small:
+            return ROUND_PERIOD, ""
+        slots = -(-4 * self.options.streams * DECODE_BUDGET // (window * ROUND_PERIOD))
+        if slots <= 1:
+            return ROUND_PERIOD, ""
+        return slots * ROUND_PERIOD, f" spacing={slots * ROUND_PERIOD}"
+
     def run(self, rounds, window):
         rng = self.rng
-        spacing = ""
-        pause = ROUND_PERIOD
-        if self.small:
-            slots = -(-4 * self.options.streams * DECODE_BUDGET // (window * ROUND_PERIOD))
-            if slots > 1:
-                pause = slots * ROUND_PERIOD
-                spacing = f" spacing={pause}"
+        pause, spacing = self.spacing(window)
         if rng.random() < 0.5 and rounds > 4:
             first = rng.randint(1, rounds - 3)
             second = rng.randint(1, rounds - first - 2)
@@ -144,8 +146,8 @@ class Case:
         return "\n".join(self.lines) + "\n"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def generate(description, case_class, default_prefix, seed_scale):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--seed", type=int, default=1, help="seed of the whole set")
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "cases"))
     parser.add_argument("--distances", default=",".join(str(d) for d in DISTANCES),
@@ -156,7 +158,7 @@ def main():
                         help="largest W of the small distances (6 for the distance-3 build)")
     parser.add_argument("--streams", type=int, choices=(1, 2), default=1,
                         help="streams, served round robin (2 needs distances of 9 and below)")
-    parser.add_argument("--prefix", default="corr_random", help="case file name before _DD")
+    parser.add_argument("--prefix", default=default_prefix, help="case file name before _DD")
     options = parser.parse_args()
 
     # Only options away from their defaults go into the first line
@@ -169,20 +171,24 @@ def main():
         arguments += f" --max-window {options.max_window}"
     if options.streams != 1:
         arguments += f" --streams {options.streams}"
-    if options.prefix != "corr_random":
+    if options.prefix != default_prefix:
         arguments += f" --prefix {options.prefix}"
     for distance in (int(d) for d in options.distances.split(",")):
         if distance not in DISTANCES:
             parser.error(f"distance {distance} is not one of {DISTANCES}")
         if options.streams > 1 and distance > 9:
             parser.error("more than one stream needs distances of 9 and below")
-        rng = random.Random(options.seed * 100019 + distance)
-        text = Case(rng, distance, arguments, options).write()
+        rng = random.Random(options.seed * seed_scale + distance)
+        text = case_class(rng, distance, arguments, options).write()
         path = os.path.join(options.out, f"{options.prefix}_{distance:02d}.txt")
         with open(path, "w") as handle:
             handle.write(text)
         print(path)
     return 0
+
+
+def main():
+    return generate(__doc__, Case, "corr_random", 100019)
 
 
 if __name__ == "__main__":
