@@ -98,8 +98,10 @@ class CaseRunner {
   void step_accuracy(const Step& step);
   void step_accuracy_weights(const Step& step);
   void step_accuracy_corr(const Step& step);
+  void step_accuracy_leak(const Step& step);
   void select_weights(uint32_t word);
   void select_correlation(bool on);
+  void select_format(bool correlation, bool leak);
 
   // Shot counts and budget of an accuracy step run under several settings
   struct ShotPlan {
@@ -1285,6 +1287,10 @@ void CaseRunner::step_accuracy(const Step& step) {
     step_accuracy_corr(step);
     return;
   }
+  if (step.args.count("leak")) {
+    step_accuracy_leak(step);
+    return;
+  }
   tb_->wait_input_idle();
   const kuf::Config config = tb_->model().next_packet_config();
   const int d = config.distance;
@@ -1517,20 +1523,70 @@ void CaseRunner::run_settings(const std::string& title, int distance,
   std::printf("    shots failing under every setting: %ld\n", in_every);
 }
 
-// The running set with CORR changed, once every record has left
 void CaseRunner::select_correlation(bool on) {
+  select_format(on, tb_->model().written().leak);
+}
+
+// The running set with CORR and LEAK changed, once every record has left
+void CaseRunner::select_format(bool correlation, bool leak) {
   tb_->wait_input_idle();
   tb_->drain(drain_limit_);
   kuf::Config config = tb_->model().written();
-  config.correlation = on;
+  config.correlation = correlation;
+  config.leak = leak;
   tb_->write(KUF_REG_CONFIG, tb::config_word(config));
   tb_->verify_config();
   const kuf::WriteResult result = tb_->last_config_result();
+  const std::string fields = std::string("CORR ") + (correlation ? "1" : "0") + " and LEAK " +
+                             (leak ? "1" : "0");
   expect(result == kuf::WriteResult::Accepted,
-         std::string("CONFIG write for CORR ") + (on ? "1: " : "0: ") +
-             kuf::write_result_name(result));
-  expect(tb_->model().next_packet_config().correlation == on,
-         "the next packet does not carry the CORR just written");
+         "CONFIG write for " + fields + ": " + kuf::write_result_name(result));
+  expect(tb_->model().next_packet_config().correlation == correlation &&
+             tb_->model().next_packet_config().leak == leak,
+         "the next packet does not carry the " + fields + " just written");
+  if (leak) leak_seen_ = true;
+}
+
+// The shots of the model's leakage accuracy run (kuf_model_run leak),
+// phenomenological errors at p with leakage at p_L, each chunk sent under
+// every LEAK setting on the same physical errors. With LEAK 0 the packets
+// carry no flags.
+void CaseRunner::step_accuracy_leak(const Step& step) {
+  tb_->wait_input_idle();
+  const kuf::Config config = tb_->model().next_packet_config();
+  const int d = config.distance;
+  expect(config.window == 2 * d && config.basis == kuf::Basis::Both && !config.code_capacity &&
+             !config.erasure && config.streams == 1 && !config.logical_output &&
+             !config.correlation &&
+             config.weights == kuf::WeightTable{kuf::kUnitWeights, kuf::kUnitWeights},
+         "the leakage accuracy shots need W = 2d, basis both, mask records, phenomenological, "
+         "erasure and correlation off, one stream and every weight 2");
+  const long p_ppm = number(step, "p_ppm", 5000);
+  const long leak_ppm = number(step, "leak_ppm", 5000);
+  expect(p_ppm >= 1 && p_ppm <= 499999 && leak_ppm >= 1 && leak_ppm <= 499999,
+         "an error probability must be 1 to 499,999 ppm");
+  const double p = static_cast<double>(p_ppm) * 1e-6;
+  kuf::NoiseRates rates = kuf::NoiseRates::phenomenological(p, p);
+  rates.leak = static_cast<double>(leak_ppm) * 1e-6;
+
+  std::vector<int> settings = list(step, "leak", {});
+  expect(!settings.empty(), "leak= needs at least one setting");
+  for (int setting : settings) expect(setting == 0 || setting == 1, "leak= takes 0 and 1");
+
+  const ShotPlan plan = shot_plan(step, d, 2000);
+  std::printf("  leakage accuracy shots at d %d: p %.6f, p_L %.6f, seed %llu, blocks of %ld, "
+              "chunks of %ld, %ld shots in flight\n",
+              d, p, rates.leak, static_cast<unsigned long long>(plan.seed), plan.block,
+              plan.chunk, plan.ahead + 1);
+  std::fflush(stdout);
+
+  std::vector<std::string> labels;
+  for (int setting : settings) labels.push_back(setting ? "LEAK on" : "LEAK off");
+  run_settings("leakage", d, rates, plan, labels, [&](size_t s) {
+    if (tb_->model().next_packet_config().leak != (settings[s] != 0)) {
+      select_format(false, settings[s] != 0);
+    }
+  });
 }
 
 // The shots of the model's correlated accuracy run (kuf_model_run corr),
@@ -1676,6 +1732,9 @@ void CaseRunner::check_state() {
   expect(frame_drops == want_framing, "DROP_FRAME " + std::to_string(frame_drops) +
                                           ", expected " + std::to_string(want_framing));
   if (leak_seen_) {
+    expect(tb_->leak_rounds == model.leak_rounds(),
+           "the harness counts " + std::to_string(tb_->leak_rounds) +
+               " flagged rounds since reset, the model " + std::to_string(model.leak_rounds()));
     const uint64_t want_leak = totals.leak_rounds - counter_base_.leak_rounds;
     const uint32_t leak_rounds = tb_->read(KUF_REG_LEAK_ROUNDS);
     expect(leak_rounds == want_leak, "LEAK_ROUNDS " + std::to_string(leak_rounds) +

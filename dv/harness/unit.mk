@@ -597,3 +597,101 @@ target-accuracy-corr-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
 	    exit bad }' $$log $(RUNS)/$@/model.log || { echo "FAIL $@: the failure counts differ from the model run or could not be read"; exit 1; }; \
 	echo "$@: $$shots shots under each setting, records and failure counts equal to the model run"
 	@touch $(RUNS)/$@/.passed
+
+# Leakage flags (LEAK 1). The directed cases run on the small builds: data
+# and measure-qubit flags placed in every region of a window, beside erasure,
+# code capacity, correlation and weights 1 and 7, one-cycle resets, rounds
+# dropped for framing and overflow between flagged rounds, and LEAK switched
+# between runs on two streams. The review cases at distances 9 and 17 and
+# four streams at distance 9 need the full-size build.
+LEAK_TESTS := test-top-d3-leak test-top-d5-leak test-top-d5-leak-review test-top-full-leak-review \
+              test-top-d9x4-leak
+.PHONY: $(LEAK_TESTS)
+
+test-top-d3-leak: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,leak_d3_regions leak_d3_modes leak_drops,$(HARNESS_D5_SPACING))
+
+test-top-d5-leak: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,leak_d5_regions leak_d5_epoch leak_drops,$(HARNESS_D5_SPACING))
+
+test-top-d5-leak-review: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,leak_d5_review,$(HARNESS_D5_SPACING))
+
+$(eval $(call harness_full_test,test-top-full-leak-review,leak_review_large))
+$(eval $(call harness_full_test,test-top-d9x4-leak,leak_d9x4))
+
+# Generated cases (dv/tests/gen_leak_random.py): seed 1 at every distance,
+# 3 and 5 on the distance-5 build and 7 to 17 on the full-size build, seed 2
+# on two streams at 3 and 5, and seed 3 at distance 3 on the distance-3 build
+LEAK_RANDOM_SMALL := leak_random_03 leak_random_05 leak_random_streams_03 leak_random_streams_05
+LEAK_RANDOM_LARGE := $(foreach d,07 09 11 13 15 17,leak_random_$(d))
+LEAK_RANDOM_TESTS := test-top-d5-leak-random test-top-d3-leak-random test-top-full-leak-random
+.PHONY: $(LEAK_RANDOM_TESTS)
+
+test-top-d5-leak-random: $(HARNESS_D5_BIN)
+	$(call harness_cases,$(HARNESS_D5_BIN),d5,$(LEAK_RANDOM_SMALL),$(HARNESS_D5_SPACING))
+
+test-top-d3-leak-random: $(HARNESS_D3_BIN)
+	$(call harness_cases,$(HARNESS_D3_BIN),d3,leak_random_d3build_03,$(HARNESS_D5_SPACING))
+
+$(eval $(call harness_full_test,test-top-full-leak-random,$(LEAK_RANDOM_LARGE)))
+
+HARNESS_TESTS += $(LEAK_TESTS) $(LEAK_RANDOM_TESTS)
+TEST_TARGETS += $(LEAK_TESTS) $(LEAK_RANDOM_TESTS)
+
+# Latency with LEAK 1 and erasure off on the optimised build: one stream at
+# distance 17 with CORR 0 and with CORR 1, and four streams at distance 9
+.PHONY: target-latency-d17-leak target-latency-d17-leak-corr target-latency-d9x4-leak
+target-latency-d17-leak: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17_leak.txt
+
+target-latency-d17-leak-corr: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d17_leak_corr.txt
+
+target-latency-d9x4-leak: $(HARNESS_FAST_BIN)
+	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4_leak.txt
+
+# A fixed number of the leakage accuracy run's shots at d = 5 on the
+# distance-5 build, each chunk under LEAK 0 and LEAK 1 on the same physical
+# errors, then the model run (kuf_model_run leak) on the same shots with its
+# export. Every record of the harness run matched the harness's own model,
+# so that model's failure counts are the block's. The target fails when they
+# differ from the failures summed over the export's shots under either
+# setting, when a shot did not run or when a residual check was missed.
+ACCURACY_LEAK_D5_CASE ?= $(HARNESS_CASES)/accuracy_leak_rtl_d5.txt
+
+.PHONY: target-accuracy-leak-rtl-d5
+target-accuracy-leak-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
+	$(call accuracy_d5_run,$(ACCURACY_LEAK_D5_CASE))
+	@log=$(RUNS)/$@/run.d5/run.log; \
+	set -- $$(sed -n 's/^  leakage accuracy shots at d \([0-9]*\): p \([0-9.]*\), p_L \([0-9.]*\), seed \([0-9]*\), blocks of \([0-9]*\),.*/\1 \2 \3 \4 \5/p' $$log); \
+	if [ $$# -ne 5 ]; then echo "FAIL $@: no settings line in $$log"; exit 1; fi; \
+	distance=$$1 p=$$2 leak=$$3 seed=$$4 block=$$5; \
+	if [ "$$block" != 500 ]; then echo "FAIL $@: blocks of $$block, the model run's are 500"; exit 1; fi; \
+	$(call accuracy_d5_shots,leakage); \
+	status=0; \
+	$(ACCURACY_D5_MODEL) leak --distance $$distance --shots $$shots --p $$p --leak $$leak \
+	  --seed $$seed --min-failures 0 --target 0 --threads 1 \
+	  --export $(RUNS)/$@/model_shots.txt > $(RUNS)/$@/model.log || status=$$?; \
+	cat $(RUNS)/$@/model.log; \
+	if [ $$status -gt 1 ]; then echo "FAIL $@: the model run ended with status $$status"; exit 1; fi; \
+	awk -v shots=$$shots ' \
+	  FNR == NR && /^    LEAK (off|on): model failures/ { \
+	    name = $$2; sub(":", "", name); gsub(",", ""); harness[name] = $$6 " " $$8 " " $$10; harness_lines++; next } \
+	  FNR == NR && /^    shots failing under every setting:/ { harness_both = $$6; next } \
+	  FNR == NR { next } \
+	  /^shot / { exported++; next } \
+	  /^failed / { \
+	    for (m = 0; m < 2; m++) { value = $$(m + 2); x[m] += value % 2; z[m] += int(value / 2) % 2; either[m] += value > 0 } \
+	    both += $$2 > 0 && $$3 > 0; next } \
+	  END { \
+	    model["off"] = x[0] " " z[0] " " either[0]; model["on"] = x[1] " " z[1] " " either[1]; \
+	    bad = exported != shots || harness_lines != 2; \
+	    for (name in model) { \
+	      printf "LEAK %s: failures X, Z, either: harness %s, model export %s\n", name, harness[name], model[name]; \
+	      if (!(name in harness) || harness[name] != model[name]) bad = 1 } \
+	    printf "shots failing under both: harness %s, model export %d; %d shots exported\n", harness_both, both, exported; \
+	    if (harness_both == "" || harness_both != both) bad = 1; \
+	    exit bad }' $$log $(RUNS)/$@/model_shots.txt || { echo "FAIL $@: the failure counts differ from the model export or could not be read"; exit 1; }; \
+	echo "$@: $$shots shots under each setting, records and failure counts equal to the model export"
+	@touch $(RUNS)/$@/.passed
