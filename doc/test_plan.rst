@@ -341,7 +341,7 @@ for every expected record.
 
    seed, value, "seed of the noise, gaps, backpressure and the random initial state"
    cover, names, cover points that must be hit by the end of the case
-   config, "dist, win, basis (x, z, both), codecap, erasure, corr, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, ``auto`` for the wait of the previous anchor, or ``auto2`` for the one before it), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
+   config, "dist, win, basis (x, z, both), codecap, erasure, corr, leak, streams, logical, expect, at", "writes CONFIG with the named fields changed from its last accepted set, once the input is idle, and reads STATUS, CONFIG and ACTIVE against the model; ``expect`` (accepted, epoch_full, bad_config) names the outcome the case is built for, and a refused write must leave all three as they were. With ``at=first_beat`` the write runs beside the following steps and takes effect in the cycle the next first beat is accepted, and with ``at=inside`` it starts once that first beat is accepted and the packet's later beats wait until it has taken effect. With ``at=offset offset=K`` it takes effect K cycles (K may be negative) after the first beat of packet ``anchor`` (1, the next) is accepted; a write before that beat is aimed from the beats queued ahead of it and ``stall`` (the cycles the beat is expected to wait, ``auto`` for the wait of the previous anchor, or ``auto2`` for the one before it), and ``exact=0`` counts a missed offset instead of failing. ``at=behind`` starts the write as soon as the write before it has its response, and ``value`` writes a raw word instead of fields"
    check_config, none, "waits for a write started with ``at`` and reads STATUS, CONFIG and ACTIVE against the model"
    clear_status, value, "once the input is idle, writes STATUS with ones to clear BAD_CONFIG and EPOCH_FULL, or the bits of ``value``"
    weights, "value, ppm, x, z, expect, at", "writes WEIGHTS once the input is idle and reads it back, either a raw ``value`` or the weights that the interface's example rule gives for four class probabilities in ppm (``ppm`` for both bases, or ``x`` and ``z``); ``expect`` checks the word, and ``at`` times the write as for ``config``"
@@ -349,12 +349,14 @@ for every expected record.
    input_stall, below, "waits for the input to be idle and fails when ``s_axis_tready`` stayed low against a beat for ``below`` cycles or more since the last such step"
    bad_config, value, "writes a raw CONFIG value and checks that it is refused and changes nothing"
    period, cycles, "writes ROUND_PERIOD, checks the read-back and passes it to the model; a 0 is kept in the register and counted as 1 by the stagger rule and the model"
-   noise, "data, meas, erase, independent, px, py, pz", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``, or with ``px``, ``py`` and ``pz`` an X, Y or Z error from one draw per qubit; the final round of a run has no measurement error"
+   noise, "data, meas, erase, independent, px, py, pz, leak", "probabilities per qubit or stabilizer and round; a data error is a random Pauli, or with ``independent=1`` an X and a Z error drawn apart, each with probability ``data``, or with ``px``, ``py`` and ``pz`` an X, Y or Z error from one draw per qubit; the final round of a run has no measurement error. With LEAK on, ``leak`` is p_L: a data qubit that leaks is flagged and takes a random Pauli (I, X, Y or Z) in that round and another in the next, and a measure qubit that leaks is flagged and gives a random outcome, never in the final round"
    gaps / backpressure, p, "probability of an input gap or of ``m_axis_tready`` low in a cycle"
    run, "streams, starts, rounds, final, spacing, allfire, first_cycle_read", "sends rounds round robin over the streams, each stream starting at its slot, optionally spaced in cycles, with one all-fire round"
    run (paced), "streams, rounds, final, pace, starts, offsets, progress, no_logical", "with ``pace`` set, every stream sends one round per ``pace`` cycles from its own start, ``starts`` slots of ``pace`` plus ``offsets`` cycles after the step begins; ``progress`` prints a line every so many rounds"
    error, "stream, pauli (x, y, z), qubit, where, layer", "injects a data error before the stream's next round (a Y flips the qubit in both bases); ``where`` (commit or buffer) and ``layer`` check that the round lands there in its first window"
    erase, "stream, qubit", sets one erasure flag in the stream's next round
+   leak, "stream, data, x, z, flip, pad, where, layer", "sets leakage flags in the stream's next round: data-qubit flags at the physical qubits of ``data``, and measure-qubit flags at the X and Z stabilizers of ``x`` and ``z`` in packet order (``all`` for every one); ``flip=1`` also flips the outcome of each flagged stabilizer, ``pad=1`` sets every bit past the code in the three flag sections, and ``where`` and ``layer`` place the round as for ``error``"
+   flip, "stream, x, z", "flips the outcomes of the listed X and Z stabilizers in the stream's next round, a measurement error without a flag"
    expect_frame, "pauli, qubits", "after ``check``, compares the frame built from the records with the named physical qubits"
    overflow, "stream or streams, extra, final_every, limit", "unmasks OVERFLOW, holds the output, sends rounds round robin over the streams until every one has dropped a round, then ``extra`` more per stream with finals among them, each round classified by DROP_OVF; checks OVERFLOW and ``irq``, releases, waits for every record and clears the flag"
    bad_packet, "stream, kind (short, long, stream), final", "sends a packet that must be dropped for framing"
@@ -367,12 +369,12 @@ for every expected record.
    hold / release / idle, cycles, output hold and plain waiting
    irq, none, "interrupt masking and W1C"
    check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
-   clear_counters, none, "waits for every record, writes CTRL.CLR_COUNTERS, checks that the five counters, WORST_CYC, WORST_WIN and CTRL read 0, and counts the model's totals from there on"
+   clear_counters, none, "waits for every record, writes CTRL.CLR_COUNTERS, checks that the five counters, WORST_CYC, WORST_WIN, CTRL and, in a case that has turned LEAK on, LEAK_ROUNDS read 0, and counts the model's totals from there on"
    check_regs, none, reset values of the registers
    expect_pending / expect_observables, value, direct register checks
    stagger_rule, none, "checks every STAGGER value against the shared round count"
    latency, p99_under, "waits for every record, prints the window latency percentiles, DROP_OVF and the decode-length check; with ``p99_under`` it also prints the latency by part and fails unless every window was measured and the 99th percentile is below the limit"
-   accuracy, "p, shots, seed, minutes, progress, weights, data_ppm, meas_ppm, block, chunk", "sends the shots of the model's accuracy run (same sampler, seed and order) at the configured distance until ``shots`` or the wall-clock budget is reached, with at most three shots in the block; ``+minutes=N`` on the command line replaces the budget. With ``weights`` (a list of WEIGHTS words, or ``derived``) it sends the shots of ``make accuracy-weights`` instead (``data_ppm``, ``meas_ppm``, ``block``, ``chunk``), each chunk once under each setting, and counts the model's failures per setting"
+   accuracy, "p, shots, seed, minutes, progress, weights, data_ppm, meas_ppm, block, chunk", "sends the shots of the model's accuracy run (same sampler, seed and order) at the configured distance until ``shots`` or the wall-clock budget is reached, with at most three shots in the block; ``+minutes=N`` on the command line replaces the budget. With ``weights`` (a list of WEIGHTS words, or ``derived``) it sends the shots of ``make accuracy-weights`` instead (``data_ppm``, ``meas_ppm``, ``block``, ``chunk``), each chunk once under each setting, and counts the model's failures per setting. With ``leak`` (a list of LEAK settings, 0 and 1) it sends the shots of ``make accuracy-leak`` (``p_ppm``, ``leak_ppm``, ``block``, ``chunk``), each chunk once under each setting on the same physical errors, the packets of LEAK 0 without flags"
 
 Correlated decoding
 -------------------
@@ -477,6 +479,76 @@ The Z LOAD of a correlated window also waits for the commit unit's fold
 report, and each of its mark reads can hold back a record read of the X
 window by up to two cycles. The two latency runs measure that cost against
 the limits of the runs without correlation.
+
+Leakage flags
+-------------
+
+Leakage flags (specification, section "Leakage flags") are checked by the
+model's own tests, by the unit testbenches of ingest, the register block,
+the window manager and the tile, and by top-level cases that compare the
+block with the model bit for bit. With LEAK 0 nothing that the harness sends
+or checks changes. The harness reads LEAK_ROUNDS only in cases that turn
+LEAK on, so every earlier case gives the same log, cover counts and cycle
+counts included, with the LEAK harness as with the harness before it. This
+was checked on the distance-3 build for dist_03.txt, corr_d3_regions.txt,
+corr_d3_reset.txt and review_tile_erasure.txt on the RTL of release 1.2
+(byte-identical logs). The generated correlated cases are also written
+byte-identical by their generator after it was shared with the leakage one.
+
+The harness keeps its own reading of the stream rule and checks the model's
+window images against it, so a case fails on the model as well as on the
+block. For every accepted round it forms the stored flags (the round's
+erasure flags, its data-qubit flags and the held flags of the stream's last
+accepted round) and holds the round's data-qubit flags for the next one. The
+held flags are cleared by a final round, by a dropped packet with the final
+mark and by reset, and a dropped round leaves them as they were. Every
+window's erasure image must equal the stored flags (with the widened marks
+of a correlated Z window on top), and its time erasures must equal the
+measure-qubit flags of its basis at the tile of each stabilizer, none on the
+newest layer of a final window or in code-capacity mode. LEAK_ROUNDS is
+compared with the harness's count of accepted rounds that carry a flag
+inside the code, and that count with the model's.
+
+Data-qubit flags are placed with ``leak data=Q``, measure-qubit flags with
+``leak x=K`` and ``z=K`` (packet order), and ``flip=1`` gives the flagged
+stabilizer a wrong outcome in the same round. A directed run places its
+flags and data errors by hand with every other error off, so the erased
+edges are the only reason it decodes right, and it ends with
+``no_logical=1``. As an example, at d = 3 and W = 6 a Z on qubit (1, 2) in
+round 2 only is flagged in round 2. The flag erases (1, 2) in layer 2, the
+last commit layer, and the held flag erases it in layer 3, so the pair of Z
+errors closes across the commit line with no growth step.
+
+.. csv-table::
+   :header: Case, Build, What it checks
+
+   leak_d3_regions, d = 3, "a data-qubit flag with a Y in a commit layer, with an X in the buffer region, on the last commit layer (held into the first buffer layer and into the first layer of the next window) and on the newest layer of the first window (held into the round after it); measure-qubit flags with wrong outcomes on the first layer, the last commit layer, the buffer region and the newest layer of a non-final window; flags on every measure qubit of the final round, whose frame equals that of the same run without them; LEAK on and erasure off throughout"
+   leak_d3_modes, d = 3, "LEAK with erasure on, in code-capacity mode (measure-qubit flags ignored), with CORR 1, under every weight 1 and every weight 7 with wrong outcomes, a flagged final round followed by a new run (no held flags carried), and one-cycle resets between a flagged round and the next, during a Z LOAD and between rounds"
+   leak_drops, "d = 3 and d = 5", "a packet dropped for framing between two flagged rounds, a flagged packet with the final mark dropped for framing, and a flagged round with a Y on its flagged qubit dropped for overflow between accepted flagged rounds (the stored flags of the next round hold only the round before the drop)"
+   leak_d5_regions, d = 5, "the placements of leak_d3_regions at W = 10, flags on stabilizers off the array diagonal"
+   leak_d5_epoch, "d = 5, two streams", "LEAK switched off and on again between runs of stream 0 while stream 1 drains its LEAK windows, with erasure off and on, and CLR_COUNTERS between runs"
+   leak_d5_review, d = 5, "review cases 33 and 34: basis Z alone with one Z measure-qubit flag off the diagonal, and X bit 4 flagged in the final round with no effect on the frame"
+   leak_review_large, "full size", "review cases 29, 30 and 33 at d = 9 and 17: LEAK on and erasure off with random flags, every measure qubit flagged in the last commit layer with wrong outcomes at both ends of the packet order, erasure and leakage flags past position 255 and write-backs across the commit line in the same round, and basis Z alone with one Z flag off the diagonal"
+   leak_d9x4, "full size", "four streams at d = 9, LEAK on and erasure off, random flags, backpressure and input gaps"
+   leak_random_DD, "d = 3 and 5 on the distance-5 build (one and two streams), d = 3 on the distance-3 build, d = 7 to 17 full size", "generated by ``dv/tests/gen_leak_random.py``: LEAK on at every distance, code capacity and phenomenological, erasure on and off (every distance has a run with erasure off), random weights, CORR 1 in some runs, random leakage at p_L from 0.5% to 4%; the residual check runs on every run, whose final round draws no measure-qubit leakage"
+
+The CI targets are ``make test-top-d3-leak``, ``make test-top-d5-leak``,
+``make test-top-d5-leak-review``, ``make test-top-full-leak-review``, ``make
+test-top-d9x4-leak``, ``make test-top-d5-leak-random``, ``make
+test-top-d3-leak-random`` and ``make test-top-full-leak-random``. The load
+rate at d = 9 with LEAK on is a unit test of the window manager (``make
+test-wm``).
+
+The targets of the requirements are measured by dedicated runs outside CI.
+Their figures go into the README with the commits they ran on.
+
+.. csv-table::
+   :header: Target, Run, Passes when
+
+   target-latency-d17-leak, "one stream at d = 17, W = 34, basis both, LEAK on, erasure off, 2,000 rounds paced one per 575 cycles, X and Z data errors and measurement errors of 0.1%, p_L = 0.1%", "no round is dropped, every record is bit-exact and the 99th-percentile latency is below 2,000 cycles"
+   target-latency-d17-leak-corr, "the same with CORR 1 and data errors of 0.1% split evenly into X, Y and Z", the limits of target-latency-d17-leak
+   target-latency-d9x4-leak, "four streams at d = 9 with the window, pacing and starts of target-latency-d9x4, LEAK on, erasure off, 20,000 rounds per stream, the rates of target-latency-d17-leak", the limits of target-latency-d9x4
+   target-accuracy-leak-rtl-d5, "the first 2,000 shots of ``make accuracy-leak`` at d = 5 (p = 0.5%, p_L = 0.5%, seed 1, blocks of 500) through the distance-5 build, each chunk of 20 with LEAK 0 and again with LEAK 1 on the same physical errors, then ``kuf_model_run leak`` on the same shots with its export", "every record is bit-exact, every shot ran under both settings with its residual checks, and the failure counts (X, Z and either, per setting, and the shots failing under both) equal the sums over the export's shots"
 
 Formal proofs
 -------------
@@ -729,6 +801,25 @@ moves.
    settings_checked, a window whose ``cfg_basis`` and ``cfg_weights`` were checked against the model
    weights_at_first_beat, a WEIGHTS write taking effect in the cycle a first beat is accepted
    weights_inside_packet, a WEIGHTS write taking effect between a first beat and its TLAST
+   leak_window / leak_codecap, a window of a LEAK epoch decoded in the phenomenological or the code-capacity model
+   leak_round / leak_final_round, an accepted round with a leakage flag inside the code, and such a round marked final
+   leak_rounds_checked, LEAK_ROUNDS read non-zero and equal to the count of flagged accepted rounds
+   leak_data_directed / leak_meas_directed, a data-qubit or measure-qubit flag placed by a ``leak`` step
+   leak_data_commit / leak_data_buffer, a data-qubit flag in a commit layer below the last one or in the buffer region (or a final window)
+   leak_data_last_commit, a data-qubit flag on the last commit layer of a non-final window
+   leak_data_newest, a data-qubit flag on the newest layer of a non-final window
+   leak_held_into_buffer, held flags of the last commit layer erasing the first buffer layer
+   leak_held_first_layer, held flags of the round before a window erasing its first layer
+   leak_held_over_drop, a round dropped for framing or overflow while the stream holds a flag
+   leak_meas_first_layer / leak_meas_last_commit / leak_meas_layer, a measure-qubit flag of the window's basis on its first layer, its last commit layer or another layer below the newest
+   leak_meas_open_boundary, a measure-qubit flag on the newest layer of a non-final window (its open time boundary erased)
+   leak_meas_final_ignored, a measure-qubit flag on the newest layer of a final window (ignored)
+   leak_meas_codecap, a measure-qubit flag in a code-capacity window (ignored)
+   leak_meas_off_diagonal, a measure-qubit flag on a stabilizer whose tile is off the array diagonal
+   leak_meas_every, a layer with a flag on every measure qubit of the window's basis
+   leak_time_edge, a window loaded with an erased time edge
+   leak_padding, a packet with every bit past the code set in its three flag sections
+   flip_directed, an outcome flipped by a ``leak`` or ``flip`` step
 
 The edge rule in MERGE has cover properties of its own in the array and
 tile checkers, which ``make coverage`` merges with the others and reports by
