@@ -491,7 +491,8 @@ or checks changes. The harness reads LEAK_ROUNDS only in cases that turn
 LEAK on, so every earlier case gives the same log, cover counts and cycle
 counts included, with the LEAK harness as with the harness before it. This
 was checked on the distance-3 build for dist_03.txt, corr_d3_regions.txt,
-corr_d3_reset.txt and review_tile_erasure.txt on the RTL of release 1.2
+corr_d3_reset.txt, review_tile_erasure.txt, review_tile_reset_link.txt and
+weights_d3_03.txt on the RTL of release 1.2
 (byte-identical logs). The generated correlated cases are also written
 byte-identical by their generator after it was shared with the leakage one.
 

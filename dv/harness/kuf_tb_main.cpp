@@ -456,6 +456,7 @@ std::vector<uint64_t> CaseRunner::pack(int stream, const kuf::RoundInput& round)
   const bool erasure = !round.erasure.empty();
   std::vector<uint64_t> words = tb::pack_round(state.source.code(), round, erasure, state.leak);
   if (state.pending_pad) {
+    expect(state.leak, "pad=1 needs LEAK on in the packet format");
     tb::pad_leak_sections(state.source.code(), words, erasure);
     state.pending_pad = false;
     tb_->cover["leak_padding"]++;
