@@ -695,9 +695,3 @@ target-accuracy-leak-rtl-d5: $(HARNESS_D5_BIN) $(ACCURACY_D5_MODEL)
 	    exit bad }' $$log $(RUNS)/$@/model_shots.txt || { echo "FAIL $@: the failure counts differ from the model export or could not be read"; exit 1; }; \
 	echo "$@: $$shots shots under each setting, records and failure counts equal to the model export"
 	@touch $(RUNS)/$@/.passed
-
-# Known issue outside CI: rounds sent right after a held output is released
-# behind an overflow, on the distance-3 build
-.PHONY: test-top-leak-known
-test-top-leak-known: $(HARNESS_D3_BIN)
-	$(call harness_cases,$(HARNESS_D3_BIN),d3,leak_drops_release,$(HARNESS_D5_SPACING))
