@@ -22,8 +22,8 @@ kept by their units, and their results are not recorded in this table.
 The results of cases 1 to 20 were obtained on the design of release 1.0,
 before integer edge weights, and have not been repeated on the weighted
 design. Cases 21 to 24 name runs on the redesigned tile. Cases 25 to 27 name runs
-on the correlated RTL (commit 4ad1690). Cases 28 to 34 name the tests and
-runs written for them, which are planned until the leakage RTL is on main.
+on the correlated RTL (commit 4ad1690). Cases 28 to 34 name runs on
+the leakage RTL of main (commit 12db837, in the harness branch at 8e38de1).
 
 .. csv-table::
    :header: No., Failing case, Severity, Fix, Covered by
@@ -57,9 +57,9 @@ runs written for them, which are planned until the leakage RTL is on main.
    26, "Marks from the buffer region would depend on an unrelated cluster. Every boundary cluster shares root 0, so when a boundary cluster of the commit region is peeled, the engine walks the boundary clusters of the buffer region with it and emits their edges before the commit rule discards them. A Y beside the boundary in the buffer region would be marked only when some unrelated boundary cluster sits in the commit region.", inconsistent result, "Marks are the committed X corrections only, the mask rows of the commit layers. A buffer-region round is marked when a later window commits it.", "``make test-top-d3-corr-review`` (a buffer-region Y beside an unrelated boundary cluster in the commit region, and the same Y without that cluster, each bit-exact against the model). ``make test-model`` requires the same Z decode of the Y's rounds in both. Both pass."
    27, "Weight 0 assumes that Y errors are about as likely as Z errors. Under independent X and Z flips a qubit that the X decode corrected carries an X flip only as often as any other qubit. At d = 3 with Z on (0, 0) and X on (1, 0) and no Y, the X decode flips (0, 0), and the mark on (0, 0) erases a Z-graph edge that no X error backs. Here the widened mark on (1, 0) happens to cover the X error and the decode is right, but with Z on (0, 0) and X on (2, 0) the same two erased edges join the Z stabilizer (2, 1) to the top boundary and leave a logical X, which the decode without correlation avoids.", accuracy loss, "The specification says that correlation suits depolarizing-like noise and stays off otherwise, and the interface says when software sets CORR.", "``make accuracy-corr`` runs independent X and Z flips beside the depolarizing runs, correlation on against off on the same shots, and reports what it shows. The case of Z on (0, 0) and X on (1, 0) runs in ``make test-model`` and, bit-exact, in ``make test-top-d3-corr-review``. At d = 5 correlation lowers the shot failure rate under depolarizing noise (9.15e-3 against 1.13e-2) and raises it under independent flips (1.48e-2 against 1.16e-2), intervals apart in both."
    28, "Load cost against the wrong baseline. At d = 17 with LEAK on and erasure off (the conditions of the latency targets) the loader reads the flag row and the fourth row besides the basis row, 6 cycles a layer instead of 2, so a window grows by 272 cycles, not 140, and the p99 estimate of 1,760 becomes about 1,890 (about 1,900 with correlation).", budget, "The cost is given as four more cycles a layer against erasure off, the estimate and the budget table follow, and the loader may use slots that ingest leaves idle.", "``make target-latency-d17-leak`` and ``make target-latency-d17-leak-corr`` (d = 17, p = 0.1%, p_L = 0.1%, LEAK on, erasure off, 2,000 rounds, CORR 0 and 1): p99 under 2,000 cycles and no overflow. Planned."
-   29, "Stored flags not loaded. With LEAK on and erasure off, buffer-row rules that store, spill and load the erasure flags only with erasure on make a loader drop every leakage erasure that the model applies.", model mismatch, "Every rule that stores, spills or loads erasure flags applies with erasure or LEAK on.", "``make test-top-d3-leak`` (leak_d3_regions.txt, d = 3) and ``make test-top-full-leak-review`` (leak_review_large.txt, d = 9 and 17), LEAK on and erasure off, bit-exact, the harness checking every window's erasure image and time erasures against its own reading of the rule; the generated cases of every distance hold a run with erasure off. Planned."
-   30, "Measure-qubit flags do not fit at d = 17: 288 flags against the 256 bits of the fourth row, and the free bits of the event rows start at 177, above the erasure spill, so a careless placement needs a fourth read or overwrites spill flags.", budget or wrong result, "X flags in row 3 [0 +: 144], Z flags in row 3 [144 +: 112] and the Z event row [177 +: 32].", "``make test-top-full-leak-review`` (leak_review_large.txt): at d = 17 every measure qubit of both bases flagged in the last commit layer, the last 32 Z stabilizers among the wrong outcomes, erasure flags on qubits 256, 271 and 288 and a leakage flag and a Y on qubit 260 in the same round, the corrections written back across the commit line, bit-exact. Planned."
-   31, "Small-code load rate unstated. At d = 9 the budget table gave 4 cycles a layer with erasure, which would cost four streams about 72 cycles a pair of decodes with LEAK on.", budget, "A small code reads its one row per layer in 2 cycles whatever the flags.", "The load rate at d = 9 with LEAK on in ``make test-wm`` (kept by the window manager), ``make test-top-d9x4-leak`` (four streams at d = 9, LEAK on, bit-exact) and ``make target-latency-d9x4-leak`` (20,000 rounds a stream). Planned."
-   32, "A round dropped for overflow loses its data-qubit flags, so the next accepted round, which carries the random errors of the dropped one through the XOR reference, is not erased at that qubit. Model and RTL agree.", accuracy under overflow, "No change. The dropped round's events are lost as well, and taking its flags into the held flags at judgement would race an earlier round still waiting for hand-over. The specification states it.", "``make test-top-d3-leak`` and ``make test-top-d5-leak`` (leak_drops.txt): a flagged round with a Y on its flagged qubit dropped for overflow between accepted flagged rounds, and a flagged round before a packet dropped for framing, bit-exact, the harness requiring that the stored flags of the next accepted round hold only the flags of the round before the drop. Planned."
-   33, "Measure-qubit flags rotated twice. Ingest stores the Z events in tile order, while the erasure flags are stored in physical order and rotated by the loader, so a loader that rotates the Z measure-qubit flags as well puts each on the wrong tile and erases the wrong time edges.", wrong result, "Ingest maps the measure-qubit flags to tile order exactly as it maps the events, and the loader takes them as they are.", "``make test-top-d5-leak-review`` (leak_d5_review.txt, d = 5) and ``make test-top-full-leak-review`` (leak_review_large.txt, d = 17): basis Z alone with one Z measure-qubit flag and a wrong outcome on a stabilizer off the array diagonal, bit-exact. Planned."
-   34, "A measure-qubit flag in the perfect last round. At d = 5 and W = 10 the X(2,2) measure qubit leaks in the final round and its outcome flips. The flag is ignored on the newest layer of a final window, the lone event grows to the nearest boundary, and a chain that no error backs is committed. Model and RTL agree, but the residual check fails and the accuracy figures carry the chain.", wrong residual in tests and figures, "The sampler draws no measure-qubit leakage in a run's last round, as it draws no measurement error there, and the specification gives this as the reason the flag is ignored.", "The generated cases at every distance (``make test-top-d5-leak-random``, ``make test-top-d3-leak-random`` and ``make test-top-full-leak-random``) with the residual check on every clean run, and leak_d5_review.txt in ``make test-top-d5-leak-review``: X bit 4 flagged in the final round with its outcome right gives the frame of the same run without the flag. Planned."
+   29, "Stored flags not loaded. With LEAK on and erasure off, buffer-row rules that store, spill and load the erasure flags only with erasure on make a loader drop every leakage erasure that the model applies.", model mismatch, "Every rule that stores, spills or loads erasure flags applies with erasure or LEAK on.", "``make test-top-d3-leak`` (leak_d3_regions.txt, d = 3) and ``make test-top-full-leak-review`` (leak_review_large.txt, d = 9 and 17), LEAK on and erasure off, bit-exact, the harness checking every window's erasure image and time erasures against its own reading of the rule; the generated cases of every distance hold a run with erasure off. All pass."
+   30, "Measure-qubit flags do not fit at d = 17: 288 flags against the 256 bits of the fourth row, and the free bits of the event rows start at 177, above the erasure spill, so a careless placement needs a fourth read or overwrites spill flags.", budget or wrong result, "X flags in row 3 [0 +: 144], Z flags in row 3 [144 +: 112] and the Z event row [177 +: 32].", "``make test-top-full-leak-review`` (leak_review_large.txt): at d = 17 every measure qubit of both bases flagged in the last commit layer, the last 32 Z stabilizers among the wrong outcomes, erasure flags on qubits 256, 271 and 288 and a leakage flag and a Y on qubit 260 in the same round, the corrections written back across the commit line, bit-exact. Passes."
+   31, "Small-code load rate unstated. At d = 9 the budget table gave 4 cycles a layer with erasure, which would cost four streams about 72 cycles a pair of decodes with LEAK on.", budget, "A small code reads its one row per layer in 2 cycles whatever the flags.", "The load rate at d = 9 with LEAK on in ``make test-wm`` (kept by the window manager), ``make test-top-d9x4-leak`` (four streams at d = 9, LEAK on, bit-exact, passes) and ``make target-latency-d9x4-leak`` (20,000 rounds a stream, not run yet)."
+   32, "A round dropped for overflow loses its data-qubit flags, so the next accepted round, which carries the random errors of the dropped one through the XOR reference, is not erased at that qubit. Model and RTL agree.", accuracy under overflow, "No change. The dropped round's events are lost as well, and taking its flags into the held flags at judgement would race an earlier round still waiting for hand-over. The specification states it.", "``make test-top-d3-leak`` and ``make test-top-d5-leak`` (leak_drops.txt): a flagged round with a Y on its flagged qubit dropped for overflow between accepted flagged rounds, and a flagged round before a packet dropped for framing, bit-exact, the harness requiring that the stored flags of the next accepted round hold only the flags of the round before the drop. Both pass."
+   33, "Measure-qubit flags rotated twice. Ingest stores the Z events in tile order, while the erasure flags are stored in physical order and rotated by the loader, so a loader that rotates the Z measure-qubit flags as well puts each on the wrong tile and erases the wrong time edges.", wrong result, "Ingest maps the measure-qubit flags to tile order exactly as it maps the events, and the loader takes them as they are.", "``make test-top-d5-leak-review`` (leak_d5_review.txt, d = 5) and ``make test-top-full-leak-review`` (leak_review_large.txt, d = 17): basis Z alone with one Z measure-qubit flag and a wrong outcome on a stabilizer off the array diagonal, bit-exact. Both pass."
+   34, "A measure-qubit flag in the perfect last round. At d = 5 and W = 10 the X(2,2) measure qubit leaks in the final round and its outcome flips. The flag is ignored on the newest layer of a final window, the lone event grows to the nearest boundary, and a chain that no error backs is committed. Model and RTL agree, but the residual check fails and the accuracy figures carry the chain.", wrong residual in tests and figures, "The sampler draws no measure-qubit leakage in a run's last round, as it draws no measurement error there, and the specification gives this as the reason the flag is ignored.", "The generated cases at every distance (``make test-top-d5-leak-random``, ``make test-top-d3-leak-random`` and ``make test-top-full-leak-random``) with the residual check on every clean run, and leak_d5_review.txt in ``make test-top-d5-leak-review``: X bit 4 flagged in the final round with its outcome right gives the frame of the same run without the flag. All pass."

@@ -549,6 +549,20 @@ test-top-d3-leak-random`` and ``make test-top-full-leak-random``. The load
 rate at d = 9 with LEAK on is a unit test of the window manager (``make
 test-wm``).
 
+Every case of the eight CI targets passed bit-exact on the leakage RTL of
+main (commit 12db837, merged into the harness branch at commit 8e38de1),
+each target run through make with the CI builds: the distance-3 build in
+0 to 3 seconds a case, the distance-5 build in 1 to 4, and the full-size
+build in 11 to 52 (leak_d9x4.txt took 52 seconds on the shared machine, near
+the one-minute limit). Every cover point above that these cases name was
+hit. ``make coverage`` was not run, so the merged line and branch figures
+with these runs are not known yet.
+
+A copy of the harness that left the Z measure-qubit flags out of every
+packet, while its model still took them, failed leak_d5_review.txt at its
+first ``check`` (GROW_STEPS 2, expected 0). The records of that case matched
+all the same, so a missing time erasure there shows only in the counters.
+
 The targets of the requirements are measured by dedicated runs outside CI.
 Their figures go into the README with the commits they ran on.
 
@@ -559,6 +573,13 @@ Their figures go into the README with the commits they ran on.
    target-latency-d17-leak-corr, "the same with CORR 1 and data errors of 0.1% split evenly into X, Y and Z", the limits of target-latency-d17-leak
    target-latency-d9x4-leak, "four streams at d = 9 with the window, pacing and starts of target-latency-d9x4, LEAK on, erasure off, 20,000 rounds per stream, the rates of target-latency-d17-leak", the limits of target-latency-d9x4
    target-accuracy-leak-rtl-d5, "the first 2,000 shots of ``make accuracy-leak`` at d = 5 (p = 0.5%, p_L = 0.5%, seed 1, blocks of 500) through the distance-5 build, each chunk of 20 with LEAK 0 and again with LEAK 1 on the same physical errors, then ``kuf_model_run leak`` on the same shots with its export", "every record is bit-exact, every shot ran under both settings with its residual checks, and the failure counts (X, Z and either, per setting, and the shots failing under both) equal the sums over the export's shots"
+
+``make target-accuracy-leak-rtl-d5`` passed on commit 8e38de1: all 2,000
+shots ran under LEAK 0 and LEAK 1 (48,000 records and 8,000 residual checks,
+every one bit-exact), and the failures were X 7, Z 9 and either 16 with LEAK
+0, and X 2, Z 3 and either 5 with LEAK 1, with 5 shots failing under both,
+the same counts as the sums over the model's export of those shots. Only the
+counts were compared with the export, not its rounds.
 
 Formal proofs
 -------------
