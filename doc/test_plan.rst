@@ -552,7 +552,7 @@ test-wm``).
 Every case of the eight CI targets passed bit-exact on the leakage RTL of
 main (commit 12db837, merged into the harness branch at commit 8e38de1),
 each target run through make with the CI builds: the distance-3 build in
-0 to 3 seconds a case, the distance-5 build in 1 to 4, and the full-size
+0 to 3 seconds a case, the distance-5 build in 1 to 8, and the full-size
 build in 11 to 52 (leak_d9x4.txt took 52 seconds on the shared machine, near
 the one-minute limit). Every cover point above that these cases name was
 hit. ``make coverage`` was not run, so the merged line and branch figures
