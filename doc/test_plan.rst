@@ -562,6 +562,8 @@ A copy of the harness that left the Z measure-qubit flags out of every
 packet, while its model still took them, failed leak_d5_review.txt at its
 first ``check`` (GROW_STEPS 2, expected 0). The records of that case matched
 all the same, so a missing time erasure there shows only in the counters.
+A copy that left out the data-qubit flags failed leak_d3_regions.txt at its
+first ``check`` in the same way. Both copies were built outside the tree.
 
 The targets of the requirements are measured by dedicated runs outside CI.
 Their figures go into the README with the commits they ran on.
