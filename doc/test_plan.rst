@@ -835,7 +835,7 @@ moves.
    weights_at_first_beat, a WEIGHTS write taking effect in the cycle a first beat is accepted
    weights_inside_packet, a WEIGHTS write taking effect between a first beat and its TLAST
    leak_window / leak_codecap, a window of a LEAK epoch decoded in the phenomenological or the code-capacity model
-   leak_round / leak_final_round, an accepted round with a leakage flag inside the code, and such a round marked final
+   leak_round / leak_final_round, "an accepted round with a leakage flag inside the code, and such a round marked final"
    leak_rounds_checked, LEAK_ROUNDS read non-zero and equal to the count of flagged accepted rounds
    leak_data_directed / leak_meas_directed, a data-qubit or measure-qubit flag placed by a ``leak`` step
    leak_data_commit / leak_data_buffer, a data-qubit flag in a commit layer below the last one or in the buffer region (or a final window)
@@ -844,7 +844,7 @@ moves.
    leak_held_into_buffer, held flags of the last commit layer erasing the first buffer layer
    leak_held_first_layer, held flags of the round before a window erasing its first layer
    leak_held_over_drop, a round dropped for framing or overflow while the stream holds a flag
-   leak_meas_first_layer / leak_meas_last_commit / leak_meas_layer, a measure-qubit flag of the window's basis on its first layer, its last commit layer or another layer below the newest
+   leak_meas_first_layer / leak_meas_last_commit / leak_meas_layer, "a measure-qubit flag of the window's basis on its first layer, its last commit layer or another layer below the newest"
    leak_meas_open_boundary, a measure-qubit flag on the newest layer of a non-final window (its open time boundary erased)
    leak_meas_final_ignored, a measure-qubit flag on the newest layer of a final window (ignored)
    leak_meas_codecap, a measure-qubit flag in a code-capacity window (ignored)
