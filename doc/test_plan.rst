@@ -583,6 +583,19 @@ every one bit-exact), and the failures were X 7, Z 9 and either 16 with LEAK
 the same counts as the sums over the model's export of those shots. Only the
 counts were compared with the export, not its rounds.
 
+The latency targets have not been measured to the end. Their optimised
+build was not ready in time, so target_d17_leak.txt and
+target_d17_leak_corr.txt were started on the CI build of the full-size
+harness (the same RTL and cycle counts, about 400 cycles a second on the
+shared machine) and read at their progress lines. After 400 of their 2,000
+rounds, over the first 22 windows, the run with CORR 0 gave p50 1,939 and
+p99 2,472 cycles and the run with CORR 1 p50 1,945 and p99 2,572, with no
+drop and every record bit-exact so far. target_d17.txt (LEAK off) on the
+same build gave p50 1,215 and p99 1,619 over its first 10 windows. These
+partial figures are above the 2,000-cycle limit and far above the 272
+cycles a window that the budget gives the flag rows, so the targets are
+likely to be missed. target-latency-d9x4-leak was not started.
+
 Formal proofs
 -------------
 
