@@ -590,11 +590,17 @@ harness (the same RTL and cycle counts, about 400 cycles a second on the
 shared machine) and read at their progress lines. After 400 of their 2,000
 rounds, over the first 22 windows, the run with CORR 0 gave p50 1,939 and
 p99 2,472 cycles and the run with CORR 1 p50 1,945 and p99 2,572, with no
-drop and every record bit-exact so far. target_d17.txt (LEAK off) on the
-same build gave p50 1,215 and p99 1,619 over its first 10 windows. These
-partial figures are above the 2,000-cycle limit and far above the 272
-cycles a window that the budget gives the flag rows, so the targets are
-likely to be missed. target-latency-d9x4-leak was not started.
+drop and every record bit-exact so far. By round 800 (45 windows) the run
+with CORR 0 read p50 1,939 and p99 2,502, and by round 900 (51 windows) the
+run with CORR 1 read p50 1,908 and p99 2,639. Two copies of
+target_d17_leak.txt, read the same way, show where the time goes. With
+LEAK off the first 10 windows gave p50 1,194 and p99 1,527, and with LEAK on
+and p_L = 0 (no flag in any packet) the first 22 gave p50 1,401 and p99
+1,758. The packets of the three runs differ in length, so their error draws
+differ too. The flag rows cost about the 272 cycles a window of the budget,
+and the flags themselves add about 500 more at p50, which the budget does
+not count. These partial figures are above the 2,000-cycle limit, so the
+targets are likely to be missed. target-latency-d9x4-leak was not started.
 
 Formal proofs
 -------------
