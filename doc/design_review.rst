@@ -56,7 +56,7 @@ the leakage RTL of main (commit 12db837, in the harness branch at 8e38de1).
    25, "A mark on the wrong boundary qubit. At d = 3 a lone Y on (1, 0) fires only the X stabilizer (1, 1), whose boundary edges (0, 0) and (1, 0) fill together, and the peeling engine takes the lower port, so the X decode emits (0, 0). A mark on (0, 0) alone joins the Z stabilizer (1, 0) to the boundary and leaves the Z stabilizer (2, 1) to grow to the bottom row, and the Z decode flips qubits (0, 0) and (2, 1), which with the error on (1, 0) make a logical X.", wrong result, "A mark on either boundary qubit of a boundary X vertex marks both (the boundary pairs of the specification). The Z decode then starts with (0, 0) and (1, 0) erased and corrects (1, 0) without a growth step.", "``make test-top-d3-corr-review`` and ``make test-top-d5-corr-review`` (a Y on each boundary qubit of each boundary vertex, both sides, at d = 3 and 5, bit-exact against the model and with no logical error), and the same cases in ``make test-model``. All pass."
    26, "Marks from the buffer region would depend on an unrelated cluster. Every boundary cluster shares root 0, so when a boundary cluster of the commit region is peeled, the engine walks the boundary clusters of the buffer region with it and emits their edges before the commit rule discards them. A Y beside the boundary in the buffer region would be marked only when some unrelated boundary cluster sits in the commit region.", inconsistent result, "Marks are the committed X corrections only, the mask rows of the commit layers. A buffer-region round is marked when a later window commits it.", "``make test-top-d3-corr-review`` (a buffer-region Y beside an unrelated boundary cluster in the commit region, and the same Y without that cluster, each bit-exact against the model). ``make test-model`` requires the same Z decode of the Y's rounds in both. Both pass."
    27, "Weight 0 assumes that Y errors are about as likely as Z errors. Under independent X and Z flips a qubit that the X decode corrected carries an X flip only as often as any other qubit. At d = 3 with Z on (0, 0) and X on (1, 0) and no Y, the X decode flips (0, 0), and the mark on (0, 0) erases a Z-graph edge that no X error backs. Here the widened mark on (1, 0) happens to cover the X error and the decode is right, but with Z on (0, 0) and X on (2, 0) the same two erased edges join the Z stabilizer (2, 1) to the top boundary and leave a logical X, which the decode without correlation avoids.", accuracy loss, "The specification says that correlation suits depolarizing-like noise and stays off otherwise, and the interface says when software sets CORR.", "``make accuracy-corr`` runs independent X and Z flips beside the depolarizing runs, correlation on against off on the same shots, and reports what it shows. The case of Z on (0, 0) and X on (1, 0) runs in ``make test-model`` and, bit-exact, in ``make test-top-d3-corr-review``. At d = 5 correlation lowers the shot failure rate under depolarizing noise (9.15e-3 against 1.13e-2) and raises it under independent flips (1.48e-2 against 1.16e-2), intervals apart in both."
-   28, "Load cost against the wrong baseline. At d = 17 with LEAK on and erasure off (the conditions of the latency targets) the loader reads the flag row and the fourth row besides the basis row, 6 cycles a layer instead of 2, so a window grows by 272 cycles, not 140, and the p99 estimate of 1,760 becomes about 1,890 (about 1,900 with correlation).", budget, "The cost is given as four more cycles a layer against erasure off, the estimate and the budget table follow, and the loader may use slots that ingest leaves idle.", "``make target-latency-d17-leak`` and ``make target-latency-d17-leak-corr`` (d = 17, p = 0.1%, p_L = 0.1%, LEAK on, erasure off, 2,000 rounds, CORR 0 and 1): p99 under 2,000 cycles and no overflow. Not run to the end. Partial runs on the CI build gave p99 2,472 (CORR 0) and 2,572 (CORR 1) over the first 22 windows, against 1,619 with LEAK off over its first 10 (test plan, section "Leakage flags")."
+   28, "Load cost against the wrong baseline. At d = 17 with LEAK on and erasure off (the conditions of the latency targets) the loader reads the flag row and the fourth row besides the basis row, 6 cycles a layer instead of 2, so a window grows by 272 cycles, not 140, and the p99 estimate of 1,760 becomes about 1,890 (about 1,900 with correlation).", budget, "The cost is given as four more cycles a layer against erasure off, the estimate and the budget table follow, and the loader may use slots that ingest leaves idle.", "``make target-latency-d17-leak`` and ``make target-latency-d17-leak-corr`` (d = 17, p = 0.1%, p_L = 0.1%, LEAK on, erasure off, 2,000 rounds, CORR 0 and 1): p99 under 2,000 cycles and no overflow. Not run to the end. Partial runs on the CI build, stopped after 1,100 rounds (63 windows), gave p99 2,474 (CORR 0) and 2,572 (CORR 1), against 1,619 with LEAK off over its first 10 windows (test plan, section "Leakage flags")."
    29, "Stored flags not loaded. With LEAK on and erasure off, buffer-row rules that store, spill and load the erasure flags only with erasure on make a loader drop every leakage erasure that the model applies.", model mismatch, "Every rule that stores, spills or loads erasure flags applies with erasure or LEAK on.", "``make test-top-d3-leak`` (leak_d3_regions.txt, d = 3) and ``make test-top-full-leak-review`` (leak_review_large.txt, d = 9 and 17), LEAK on and erasure off, bit-exact, the harness checking every window's erasure image and time erasures against its own reading of the rule; the generated cases of every distance hold a run with erasure off. All pass."
    30, "Measure-qubit flags do not fit at d = 17: 288 flags against the 256 bits of the fourth row, and the free bits of the event rows start at 177, above the erasure spill, so a careless placement needs a fourth read or overwrites spill flags.", budget or wrong result, "X flags in row 3 [0 +: 144], Z flags in row 3 [144 +: 112] and the Z event row [177 +: 32].", "``make test-top-full-leak-review`` (leak_review_large.txt): at d = 17 every measure qubit of both bases flagged in the last commit layer, the last 32 Z stabilizers among the wrong outcomes, erasure flags on qubits 256, 271 and 288 and a leakage flag and a Y on qubit 260 in the same round, the corrections written back across the commit line, bit-exact. Passes."
    31, "Small-code load rate unstated. At d = 9 the budget table gave 4 cycles a layer with erasure, which would cost four streams about 72 cycles a pair of decodes with LEAK on.", budget, "A small code reads its one row per layer in 2 cycles whatever the flags.", "The load rate at d = 9 with LEAK on in ``make test-wm`` (kept by the window manager), ``make test-top-d9x4-leak`` (four streams at d = 9, LEAK on, bit-exact, passes) and ``make target-latency-d9x4-leak`` (20,000 rounds a stream, not run yet)."

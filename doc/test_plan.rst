@@ -590,9 +590,10 @@ harness (the same RTL and cycle counts, about 400 cycles a second on the
 shared machine) and read at their progress lines. After 400 of their 2,000
 rounds, over the first 22 windows, the run with CORR 0 gave p50 1,939 and
 p99 2,472 cycles and the run with CORR 1 p50 1,945 and p99 2,572, with no
-drop and every record bit-exact so far. By round 800 (45 windows) the run
-with CORR 0 read p50 1,939 and p99 2,502, and by round 900 (51 windows) the
-run with CORR 1 read p50 1,908 and p99 2,639. Two copies of
+drop and every record bit-exact so far. Both runs were stopped after round
+1,100 (63 windows), when the run with CORR 0 read p50 1,952 and p99 2,474
+(largest 2,502) and the run with CORR 1 p50 1,892 and p99 2,572 (largest
+2,639). Two copies of
 target_d17_leak.txt, read the same way, show where the time goes. With
 LEAK off the first 10 windows gave p50 1,194 and p99 1,527, and with LEAK on
 and p_L = 0 (no flag in any packet) the first 22 gave p50 1,401 and p99
