@@ -23,7 +23,7 @@ The results of cases 1 to 20 were obtained on the design of release 1.0,
 before integer edge weights, and have not been repeated on the weighted
 design. Cases 21 to 24 name runs on the redesigned tile. Cases 25 to 27 name runs
 on the correlated RTL (commit 4ad1690). Cases 28 to 34 name runs on
-the leakage RTL of main (commit 12db837, in the harness branch at 8e38de1).
+the leakage RTL of commit 12db837 with the harness of commit e35cc20.
 
 .. csv-table::
    :header: No., Failing case, Severity, Fix, Covered by

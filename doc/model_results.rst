@@ -306,7 +306,7 @@ from a second generator seeded from the stream's seed, so every other draw
 is the same with and without it. ``make accuracy`` gave the figures above
 again (32 and 38 failures at distance 5, 1 and 3 at distance 9). The
 weighted and correlated runs were compared with a binary built before the
-sampler changed (commit 53f698c) on their first shots only (20,000 at distance 5 for the weighted
+sampler changed (commit cdd52be) on their first shots only (20,000 at distance 5 for the weighted
 run, 5,000 depolarizing and 3,000 independent at distance 5 for the
 correlated one), and their output was the same line for line but for the
 times.
@@ -324,7 +324,7 @@ errors. A shot fails when either observable is wrong. Shots come in blocks
 of 500 seeded as in the weighted run (seed 1), and each distance runs until
 the decode with LEAK on, the one with fewer failures, reaches 100. The
 intervals are 95% Wilson score intervals. The run below is from commit
-dc5bea4 with three threads (``MODEL_THREADS=3``), and the model and sampler
+d3914a6 with three threads (``MODEL_THREADS=3``), and the model and sampler
 are unchanged since.
 
 .. csv-table::

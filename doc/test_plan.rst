@@ -550,7 +550,7 @@ rate at d = 9 with LEAK on is a unit test of the window manager (``make
 test-wm``).
 
 Every case of the eight CI targets passed bit-exact on the leakage RTL of
-main (commit 12db837, merged into the harness branch at commit 8e38de1),
+commit 12db837 with the harness of commit e35cc20,
 each target run through make with the CI builds: the distance-3 build in
 0 to 3 seconds a case, the distance-5 build in 1 to 8, and the full-size
 build in 11 to 52 (leak_d9x4.txt took 52 seconds on the shared machine, near
@@ -576,7 +576,8 @@ Their figures go into the README with the commits they ran on.
    target-latency-d9x4-leak, "four streams at d = 9 with the window, pacing and starts of target-latency-d9x4, LEAK on, erasure off, 20,000 rounds per stream, the rates of target-latency-d17-leak", the limits of target-latency-d9x4
    target-accuracy-leak-rtl-d5, "the first 2,000 shots of ``make accuracy-leak`` at d = 5 (p = 0.5%, p_L = 0.5%, seed 1, blocks of 500) through the distance-5 build, each chunk of 20 with LEAK 0 and again with LEAK 1 on the same physical errors, then ``kuf_model_run leak`` on the same shots with its export", "every record is bit-exact, every shot ran under both settings with its residual checks, and the failure counts (X, Z and either, per setting, and the shots failing under both) equal the sums over the export's shots"
 
-``make target-accuracy-leak-rtl-d5`` passed on commit 8e38de1: all 2,000
+``make target-accuracy-leak-rtl-d5`` passed on the RTL of commit 12db837
+with the harness of commit e35cc20: all 2,000
 shots ran under LEAK 0 and LEAK 1 (48,000 records and 8,000 residual checks,
 every one bit-exact), and the failures were X 7, Z 9 and either 16 with LEAK
 0, and X 2, Z 3 and either 5 with LEAK 1, with 5 shots failing under both,
