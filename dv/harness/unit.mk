@@ -651,6 +651,19 @@ target-latency-d17-leak-corr: $(HARNESS_FAST_BIN)
 target-latency-d9x4-leak: $(HARNESS_FAST_BIN)
 	$(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4_leak.txt
 
+# The same conditions in four parts of 5,000 rounds a stream, each from reset
+# with a seed of its own, for a machine that cannot give the whole run its
+# hours. The parts can also be run side by side from the same binary.
+D9X4_LEAK_PARTS ?= 1 2 3 4
+
+.PHONY: target-latency-d9x4-leak-parts
+target-latency-d9x4-leak-parts: $(HARNESS_FAST_BIN)
+	status=0; \
+	for part in $(D9X4_LEAK_PARTS); do \
+	  $(HARNESS_FAST_BIN) $(HARNESS_CASES)/target_d9x4_leak_part$$part.txt || status=1; \
+	done; \
+	exit $$status
+
 # A fixed number of the leakage accuracy run's shots at d = 5 on the
 # distance-5 build, each chunk under LEAK 0 and LEAK 1 on the same physical
 # errors, then the model run (kuf_model_run leak) on the same shots with its
