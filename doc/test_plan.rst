@@ -555,8 +555,19 @@ each target run through make with the CI builds: the distance-3 build in
 0 to 3 seconds a case, the distance-5 build in 1 to 8, and the full-size
 build in 11 to 52 (leak_d9x4.txt took 52 seconds on the shared machine, near
 the one-minute limit). Every cover point above that these cases name was
-hit. ``make coverage`` was not run, so the merged line and branch figures
-with these runs are not known yet.
+hit. ``make coverage`` on commit 3371ab3, with these runs merged, gives
+100% of lines and branches and hits every cover point of this plan. All 119
+run logs of the earlier top-level CI cases are the same there as on commit
+1455b7e, the RTL and harness just before leakage flags.
+
+.. csv-table::
+   :header: Target, What the leakage checks of the unit testbenches cover
+
+   test-csr, "LEAK read back in CONFIG at once and in ACTIVE only after the format switch, a set pending whole with its LEAK change, LEAK with every field combination the refusal rules allow, ``epoch_leak`` on each entry, LEAK_ROUNDS counting, a clear against a pulse in the same cycle, reset and wrap"
+   test-ingest, "LEAK packets at every distance with erasure on and off, lengths right, short and long, held flags over accepted rounds, over a round dropped for framing and one dropped for overflow, cleared by a final round, a dropped final packet and a one-cycle reset, each term of the stored flags on its own, every measure qubit flagged at d = 9 and 17 with erasure flags past position 255 and write-backs, ``leak_round`` pulses"
+   test-wm, "LEAK windows at distances 3 to 17 in both bases with erasure on and off, code capacity and final windows (time erasure zero), non-final windows (the open boundary kept), correlation with LEAK and erasure off, every measure qubit flagged at d = 17, the rows read per layer and the load rate with LEAK (2 cycles a layer for small codes, 6 in the steady state at d = 11 and above)"
+   test-tile, "a time erasure at LOAD (up bit and busy) across a time edge at every time weight 1 to 7, on the open time boundary, on a vertex without an up port, and random ones on half the seeds with the old runs repeated without them"
+   test-array, "random time erasures from the measure-qubit rule on half the phenomenological windows, compared with the model's window decode, and directed cases across an erased time edge and on the open boundary"
 
 A copy of the harness that left the Z measure-qubit flags out of every
 packet, while its model still took them, failed leak_d5_review.txt at its
