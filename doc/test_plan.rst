@@ -555,10 +555,11 @@ each target run through make with the CI builds: the distance-3 build in
 0 to 3 seconds a case, the distance-5 build in 1 to 8, and the full-size
 build in 11 to 52 (leak_d9x4.txt took 52 seconds on the shared machine, near
 the one-minute limit). Every cover point above that these cases name was
-hit. ``make coverage`` on commit 3371ab3, with these runs merged, gives
-100% of lines and branches and hits every cover point of this plan. All 119
-run logs of the earlier top-level CI cases are the same there as on commit
-1455b7e, the RTL and harness just before leakage flags.
+hit. ``make coverage`` in the CI run of commit 3a2b37f, with these runs
+merged, gives 100% of lines and branches and hits every cover point of this
+plan. All 119 run logs of the earlier top-level CI cases are the same on
+commit 3371ab3 as on commit 1455b7e, the RTL and harness just before
+leakage flags.
 
 .. csv-table::
    :header: Target, What the leakage checks of the unit testbenches cover
