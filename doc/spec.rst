@@ -678,17 +678,22 @@ Stagger
 The stagger gives each stream its own due slot in a round count shared by all
 streams. A round timer counts ``ROUND_PERIOD`` cycles per round and advances
 a phase counter ``g``, which goes to 0 when ``g + 1 >= W/2`` and otherwise to
-``g + 1``. ``W`` here is the window size of the newest epoch, and a ``g`` that
-is not below ``W/2`` is taken as 0. When the first round of a run of stream
-``s`` is buffered,
+``g + 1``. ``W`` here is the window size of the newest epoch, so a ``g`` left
+at or above ``W/2`` by a smaller new ``W`` also steps to 0 (``g = 2`` with a
+new ``W = 4``, for example). When the first round of a run of stream ``s`` is
+buffered,
 
 ``k = (g - floor(s * W / 8)) mod (W/2)``
 
 with ``W`` of that round's epoch, which is also the epoch of the run's first
-window. ``k`` is shown in the STAGGER register until the next run of that
-stream starts. At distance 9 with ``W = 18`` four streams that start
-together get due slots 2, 2, 2 and 3 rounds apart, and streams that start at
-different times keep the slots of the shared count.
+window, and a ``g`` that is not below this ``W/2`` counts as 0. The round
+counts as buffered after its rows are written, so ``k`` is taken from ``g``
+in one cycle 4 to 33 cycles after the TLAST beat of the run's first round (4
+to 9 at distance 9 and below). The STAGGER register shows it from two cycles
+after that until the next run of the stream takes its own. At distance 9 with
+``W = 18`` four streams that start together get due slots 2, 2, 2 and 3
+rounds apart, and streams that start at different times keep the slots of the
+shared count.
 
 Service
 ~~~~~~~
