@@ -113,8 +113,9 @@ configured stream count, is dropped whole for framing. A round with no free
 slot in its stream is dropped whole for overflow. ``s_axis_tready`` can be
 low in any cycle, and rounds are dropped rather than held when the buffer is
 full. The only long hold is the format switch, when the packet that would
-open the epoch of a new format waits until an epoch is free (see
-"Configuration epochs" below).
+open the epoch of a new format waits until an epoch is free and, if DIST
+moves between 9 or below and 11 or above, until no earlier round is still
+buffered (see "Configuration epochs" below).
 
 Output records
 --------------
@@ -373,6 +374,18 @@ pending set and opens nothing.
   If all four epochs are still in use then, the packet is held
   (``s_axis_tready`` low) until one is free. This is the only case in which
   a packet waits on the epoch table.
+* A format switch that moves DIST from 9 or below to 11 or above, or back,
+  also holds its packet until no round accepted before it is still buffered,
+  because the two ranges keep their rounds in different layouts over the
+  same buffer rows. The rounds leave the buffer once the last basis of
+  their last window has been decoded, and the packet can be taken from 5 to
+  12 cycles after the end of that decode (as defined under "Registers").
+  That is at the latest 8 cycles after the last beat of the last record of
+  those rounds. It can also be earlier, even while ``m_axis_tready`` is held
+  low and records of their last window still wait, so when the hold ends
+  depends on decode time. A switch within one range (11 to 13, or 9 to 7) or
+  one that changes only ERASURE, LEAK or STREAMS does not wait for the
+  buffer.
 
 An epoch is in use while a round that carries it has been accepted and has
 neither been dropped nor had its last record sent, that is the last beat of

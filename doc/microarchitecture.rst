@@ -147,6 +147,16 @@ are zero with LEAK off. The write-back toggles event bits only, so it
 leaves every flag alone. A large code with LEAK on reads three rows per
 layer (the basis row, row 2 and row 3), and a small code still reads one.
 
+The two layouts share the rows. Large slot ``s`` takes rows ``4s`` to
+``4s + 3``, which are small slots ``4s % 64`` to ``4s % 64 + 3`` of stream
+``s / 16``, and a stream's write pointer carries on across a format switch.
+A round of one layout could then land on rows that rounds of the other
+still hold, so ingest opens a switch between the layouts only once no stream
+holds a buffered round (see "Ingest"). For example, after a distance-11 run
+of rounds 0 to 11 the next round, at distance 9, belongs in row 12. That is
+row 0 of large slot 3, which holds the X events of round 3 until the final
+window of rounds 0 to 11 has been decoded in both bases.
+
 Tile array
 ----------
 
@@ -981,7 +991,8 @@ the register block (``fmt_distance``, ``fmt_erasure``, ``fmt_leak``,
 accepted, and ``epoch_open`` in such a cycle while a set is pending: for a
 set without a format change at any first beat, and for a set with one at the
 first packet after every stream's last round was final, once some epoch is
-free, framing that packet with the pending format. The packet carries the
+free and, at a change of row layout, the buffer is empty, framing that
+packet with the pending format. The packet carries the
 new epoch in entry ``epoch_next``. ``ingest_epoch_use[EPOCHS]`` shows the epochs
 carried by rounds inside ingest, from the cycle after their first beat was
 accepted up to and including the cycle of their round notice, or until they
@@ -1047,6 +1058,13 @@ below the configured count. A non-final packet dropped for framing leaves it
 alone. ``s_axis_tready`` is low in reset, while the holding stage is full and
 the writer cannot take it, and at the first beat of a packet that would
 switch the format while every epoch is in use or ingest still holds a round.
+A switch between the row layouts (in a build with MAX_DISTANCE above 9,
+one of ``pend_distance`` and ``fmt_distance`` at 9 or below and the other
+above) also holds that beat until the used count of every stream is zero.
+A release comes two cycles after ``wb_done`` of the last basis of a window
+and the count drops in the next cycle, so the beat can be taken from the
+third cycle after the last ``wb_done``. A release follows the last
+write-back of its window, so no write-back is pending by then.
 A set without a format change never holds a packet, because the register
 block accepts it only while some epoch is free, and no packet can take that
 entry before the one that opens the set.

@@ -778,6 +778,13 @@ format. Here a stream's last round is its last packet that was accepted,
 dropped for overflow, or dropped for framing with the final mark, and a
 stream that has sent no such packet since reset counts as final. When all
 four epochs are still in use, ingest holds that packet until one is free.
+When the distance moves between 9 or below and 11 or above, ingest also
+holds it until no round accepted before it is buffered, because the two
+ranges lay their rounds out differently over the same buffer rows. Every
+buffered round then belongs to a run that has ended, so the buffer empties
+without further input once the last basis of each of their windows has
+written back (see Service). That can come before their records have left
+the output. The interface document bounds this hold in cycles at the ports.
 
 An epoch is in use from the first beat of a round that carries it until the
 round is dropped or its last record (the record of the last basis of its
