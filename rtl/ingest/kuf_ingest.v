@@ -163,6 +163,9 @@ module kuf_ingest #(
   wire                                     runs_closed;
   wire                                     switch_now;
   wire                                     switch_blocked;
+  wire                                     switch_ready;
+  wire                                     layout_change;
+  wire                                     buffer_empty;
   wire                                     open_now;
   wire                                     pipeline_idle;
   wire [                  `KUF_DIST_W-1:0] beat_distance;
@@ -190,8 +193,17 @@ module kuf_ingest #(
   // no packet can take that entry before the opening one.
   assign pipeline_idle = !hold_full_reg && !write_full_reg && !rnd_valid_reg && !mark_valid_reg;
   assign runs_closed = !(|run_open_reg);
-  assign switch_now = pend_valid && pend_format && runs_closed && epoch_free && pipeline_idle;
-  assign switch_blocked = pend_valid && pend_format && runs_closed && !(epoch_free && pipeline_idle);
+
+  // The small and the large row layout share the buffer rows, and a stream's
+  // write pointer carries on across a switch, so a switch between the layouts
+  // also waits until no stream holds a buffered round. Rounds are released
+  // only after the last write-back of their window.
+  assign layout_change = LARGE_BUILD &&
+      ((pend_distance > `KUF_SMALL_DIST_MAX) != (fmt_distance > `KUF_SMALL_DIST_MAX));
+  assign buffer_empty = !(|used_reg);
+  assign switch_ready = epoch_free && pipeline_idle && (!layout_change || buffer_empty);
+  assign switch_now = pend_valid && pend_format && runs_closed && switch_ready;
+  assign switch_blocked = pend_valid && pend_format && runs_closed && !switch_ready;
   assign open_now = (pend_valid && !pend_format) || switch_now;
   assign packet_start = beat && first_beat;
   assign epoch_open = packet_start && open_now;
@@ -251,7 +263,8 @@ module kuf_ingest #(
   assign end_mark = last_beat && !accept && final_mark && stream_ok;
 
   // A new beat may enter while the held entry moves on in the same cycle. The
-  // first beat of a format switch waits while every epoch is in use.
+  // first beat of a format switch waits while every epoch is in use, and at a
+  // change of row layout until the buffer is empty.
   assign s_axis_tready = rst_n && (!hold_full_reg || transfer) && !(first_beat && switch_blocked);
 
   always @(posedge clk) begin
