@@ -92,8 +92,11 @@ struct Buffered {
   int slot = 0;
   bool large = false;
   std::vector<int> addresses;
+  std::vector<Row> rows;  // the round's own rows, write-backs included
   int reads_outstanding = 0;
   bool wb_pending = false;
+  bool reread = false;
+  int switches_before = 0;  // format switches before the round
 };
 
 struct StreamModel {
@@ -152,6 +155,13 @@ struct Scenario {
   bool want_held_drops = false;
   bool want_held_clears = false;
   bool want_or_terms = false;
+  // Format sets offered in this order, one every switch_list_every packets.
+  // While one is pending, releases wait until the runs have been closed for
+  // switch_release_hold cycles, so rounds of the old format stay buffered.
+  std::vector<Format> switch_list;
+  int switch_list_every = 0;
+  int switch_release_hold = 0;
+  bool reread = false;  // every round's rows read once more just before its release
 };
 
 class Bench {
@@ -211,6 +221,19 @@ class Bench {
   int reuse_writes_past_used_ = 0;
   int next_switch_ = 0;
   uint64_t busy_cycles_ = 0;
+  bool pipeline_idle_ = true;  // no round or mark inside ingest, as seen before this cycle's notice
+
+  // Layout switches: indexed by the layout switched to, 0 small and 1 large
+  size_t switch_list_next_ = 0;
+  int release_hold_left_ = -1;
+  int buffer_wait_cycles_[2] = {0, 0};
+  int layout_switches_[2] = {0, 0};
+  int layout_switches_waited_[2] = {0, 0};
+  int within_switches_buffered_[2] = {0, 0};
+  int rereads_ = 0;
+  int rereads_old_format_ = 0;  // rows of rounds buffered across a switch
+  int format_switches_ = 0;
+  int switch_waited_ = 0;
 
   // Leakage flag cases met
   int leak_pulses_ = 0;
@@ -230,6 +253,9 @@ class Bench {
     bool check;
     int stream;
     int slot;
+    bool own = false;  // compared with the round's own copy rather than the buffer image
+    Row want{};
+    bool old_format = false;
   };
   std::deque<Read> reads_;
   bool read_in_flight_ = false;
@@ -258,6 +284,9 @@ class Bench {
   void observe();
   Packet make_packet();
   void first_beat_format(Format& format, int& epoch, bool& opening, bool& blocked) const;
+  bool runs_closed() const;
+  int buffered_rounds() const;
+  bool layout_change() const { return is_large(pending_.distance) != is_large(active_.distance); }
   void set_wm_use(bool busy);
   void update_epoch_free();
   void offer_set(const Format& f, uint32_t in_use);
@@ -284,6 +313,9 @@ void Bench::reset_model() {
   rel_valid_ = false;
   active_ = sc_.format;
   epoch_ = 0;
+  pipeline_idle_ = true;
+  release_hold_left_ = -1;
+  switch_waited_ = 0;
   pend_valid_ = false;
   pend_format_ = false;
   wm_use_ = sc_.reuse_example ? 1u : 0u;
@@ -291,13 +323,27 @@ void Bench::reset_model() {
   tvalid_ = false;
 }
 
+bool Bench::runs_closed() const {
+  for (const auto& s : streams_)
+    if (s.run_open) return false;
+  return true;
+}
+
+int Bench::buffered_rounds() const {
+  int count = 0;
+  for (const auto& s : streams_) count += s.used;
+  return count;
+}
+
 // Format and epoch of a packet whose first beat is taken now. A set without
-// a format change opens at once, a format change at the switch.
+// a format change opens at once, a format change at the switch. The switch
+// waits for a free epoch and an idle pipeline, and a switch between the small
+// and the large row layout also for an empty buffer.
 void Bench::first_beat_format(Format& format, int& epoch, bool& opening, bool& blocked) const {
-  bool all_closed = true;
-  for (const auto& s : streams_) all_closed = all_closed && !s.run_open;
-  bool switching = pend_valid_ && pend_format_ && all_closed && epoch_free_;
-  blocked = pend_valid_ && pend_format_ && all_closed && !epoch_free_;
+  bool all_closed = runs_closed();
+  bool ready = epoch_free_ && pipeline_idle_ && (!layout_change() || buffered_rounds() == 0);
+  bool switching = pend_valid_ && pend_format_ && all_closed && ready;
+  blocked = pend_valid_ && pend_format_ && all_closed && !ready;
   opening = switching || (pend_valid_ && !pend_format_);
   format = switching ? pending_ : active_;
   epoch = opening ? epoch_next_ : epoch_;
@@ -652,6 +698,17 @@ void Bench::decide(bool final_round, int stream, bool length_ok) {
 void Bench::plan_release() {
   rel_valid_ = false;
   if (sc_.hold_release_until >= 0 && packets_started_ < sc_.hold_release_until) return;
+  if (sc_.switch_release_hold > 0) {
+    bool switch_pending = pend_valid_ && pend_format_;
+    if (switch_pending && release_hold_left_ < 0 && runs_closed())
+      release_hold_left_ = sc_.switch_release_hold;
+    if (switch_pending && release_hold_left_ < 0) return;
+    if (release_hold_left_ > 0) {
+      release_hold_left_--;
+      return;
+    }
+    if (!switch_pending) release_hold_left_ = -1;
+  }
   if (uniform() >= sc_.p_release) return;
   int s = pick(kStreams);
   auto& q = buffered_[s];
@@ -662,6 +719,25 @@ void Bench::plan_release() {
   }
   if (ready == 0) return;
   int count = 1 + pick(std::min(ready, 40));
+  if (sc_.reread) {
+    // The rows go out once more before the release, and the release waits for them.
+    bool queued = false;
+    for (int i = 0; i < count; ++i) {
+      Buffered& b = q[i];
+      if (b.reread) continue;
+      for (size_t r = 0; r < b.rows.size(); ++r) {
+        Read read{b.addresses[r], true, s, b.slot};
+        read.own = true;
+        read.want = b.rows[r];
+        read.old_format = b.switches_before < format_switches_;
+        reads_.push_back(read);
+        b.reads_outstanding++;
+      }
+      b.reread = true;
+      queued = true;
+    }
+    if (queued) return;
+  }
   rel_valid_ = true;
   rel_stream_ = s;
   rel_count_ = count;
@@ -699,6 +775,10 @@ void Bench::drive() {
       // A new set replaces any earlier one; every format is picked at random.
       next_switch_ = packets_started_ + sc_.switch_every;
       offer_set(random_format(), in_use);
+    }
+    if (switch_list_next_ < sc_.switch_list.size() && !pend_valid_ &&
+        packets_started_ >= int(switch_list_next_ + 1) * sc_.switch_list_every) {
+      offer_set(sc_.switch_list[switch_list_next_++], in_use);
     }
     // Stream 1's rounds drain before each set, and only the round of epoch 0
     // on stream 0 stays in use.
@@ -798,6 +878,8 @@ void Bench::drive() {
 }
 
 void Bench::observe() {
+  pipeline_idle_ = expected_notices_.empty();
+
   // Epochs inside ingest: the packet after its first beat, and every round up
   // to and including the cycle of its notice
   uint32_t use = 0;
@@ -842,9 +924,22 @@ void Bench::observe() {
           Buffered b;
           b.slot = n.slot;
           b.large = n.large;
+          b.switches_before = format_switches_;
           for (auto& [address, row] : n.rows) {
+            // The rows just written must hold no round that is still buffered.
+            for (int other = 0; other < kStreams; ++other) {
+              for (const Buffered& live : buffered_[other]) {
+                if (std::find(live.addresses.begin(), live.addresses.end(), address) ==
+                    live.addresses.end())
+                  continue;
+                CHECK(false,
+                      "row %d of stream %d slot %d written over stream %d slot %d, still buffered",
+                      address, n.stream, n.slot, other, live.slot);
+              }
+            }
             ram_[address] = row;
             b.addresses.push_back(address);
+            b.rows.push_back(row);
             reads_.push_back(Read{address, true, n.stream, n.slot});
             b.reads_outstanding++;
           }
@@ -863,7 +958,11 @@ void Bench::observe() {
   if (top_->br_rdata_valid) {
     CHECK(read_in_flight_, "read data without a read");
     if (read_in_flight_ && read_current_.check) {
-      const Row& want = ram_[read_current_.address];
+      const Row& want = read_current_.own ? read_current_.want : ram_[read_current_.address];
+      if (read_current_.own) {
+        rereads_++;
+        if (read_current_.old_format) rereads_old_format_++;
+      }
       int differ = -1;
       for (int i = kRowWords - 1; i >= 0; --i)
         if (top_->br_rdata[i] != want[i]) differ = i;
@@ -900,15 +999,19 @@ void Bench::observe() {
         for (int bit = kTiles; bit < kTiles + 33; ++bit) spill = spill || get_bit(row, bit);
         if (spill) wb_spill_count_++;
       }
-      if (!wb_none_) {
+      auto fold = [&](Row& target) {
+        if (wb_none_) return;
         for (int t = 0; t < kTiles; ++t) {
           if (!((wb_toggle_[t / 32] >> (t % 32)) & 1u)) continue;
           int bit = wb_large_ ? t : (wb_basis_ ? 40 : 0) + 4 * (t / 8) + t % 8;
-          set_bit(row, bit, !get_bit(row, bit));
+          set_bit(target, bit, !get_bit(target, bit));
         }
-      }
+      };
+      fold(row);
       for (auto& b : buffered_[wb_stream_]) {
         if (b.slot == wb_slot_ && b.wb_pending) {
+          for (size_t r = 0; r < b.rows.size(); ++r)
+            if (b.addresses[r] == address) fold(b.rows[r]);
           b.wb_pending = false;
           b.reads_outstanding++;
           reads_.push_back(Read{address, true, wb_stream_, wb_slot_});
@@ -927,7 +1030,22 @@ void Bench::observe() {
     int epoch;
     bool opening, blocked;
     first_beat_format(f, epoch, opening, blocked);
-    if (blocked) CHECK(!top_->s_axis_tready, "first beat taken while the next epoch is busy");
+    int buffered = buffered_rounds();
+    if (blocked) {
+      CHECK(!top_->s_axis_tready,
+            "first beat of a switch offered while it must wait (epoch free %d, pipeline idle %d, "
+            "layout change %d, %d rounds buffered)",
+            epoch_free_, pipeline_idle_, layout_change(), buffered);
+      if (epoch_free_ && pipeline_idle_) {
+        buffer_wait_cycles_[is_large(pending_.distance)]++;
+        switch_waited_++;
+      }
+    } else if (opening && pend_format_) {
+      CHECK(top_->s_axis_tready,
+            "first beat of a switch from d%d to d%d held with %d rounds buffered and nothing to "
+            "wait for",
+            active_.distance, pending_.distance, buffered);
+    }
   }
   if (beat) {
     CHECK(have_packet_, "beat taken with no packet");
@@ -953,6 +1071,16 @@ void Bench::observe() {
         if (any_open) in_place_opens_runs_open_++;
       } else if (opening) {
         format_opens_++;
+        int into = is_large(beat_format_.distance);
+        bool buffered = buffered_rounds() > 0;
+        if (layout_change()) {
+          layout_switches_[into]++;
+          if (switch_waited_ > 0) layout_switches_waited_[into]++;
+        } else if (buffered) {
+          within_switches_buffered_[into]++;
+        }
+        format_switches_++;
+        switch_waited_ = 0;
       }
     } else {
       CHECK(!top_->epoch_open, "epoch_open on a later beat");
@@ -1155,6 +1283,25 @@ int Bench::run() {
   if (sc_.switch_at_packet >= 0) {
     CHECK(switches_ >= 1, "format switch never happened");
     CHECK(pending_beats_ >= 5, "only %d packets started while a set was pending", pending_beats_);
+  }
+  if (!sc_.switch_list.empty()) {
+    CHECK(format_opens_ == int(sc_.switch_list.size()), "%d of %zu format switches taken",
+          format_opens_, sc_.switch_list.size());
+    CHECK(layout_switches_waited_[0] > 0 && layout_switches_waited_[1] > 0,
+          "layout switches that waited for the buffer: %d to small, %d to large",
+          layout_switches_waited_[0], layout_switches_waited_[1]);
+    CHECK(within_switches_buffered_[0] > 0 && within_switches_buffered_[1] > 0,
+          "switches within one layout with rounds buffered: %d small, %d large",
+          within_switches_buffered_[0], within_switches_buffered_[1]);
+    if (sc_.reread)
+      CHECK(rereads_old_format_ > 0, "no row of a round buffered across a switch read again");
+    std::printf("  %s: %d/%d layout switches to small/large (%d/%d held for the buffer, %d/%d "
+                "cycles), %d/%d switches within a layout with rounds buffered, %d rows read "
+                "again (%d of rounds buffered across a switch)\n",
+                sc_.name.c_str(), layout_switches_[0], layout_switches_[1],
+                layout_switches_waited_[0], layout_switches_waited_[1], buffer_wait_cycles_[0],
+                buffer_wait_cycles_[1], within_switches_buffered_[0],
+                within_switches_buffered_[1], rereads_, rereads_old_format_);
   }
   if (sc_.p_wb > 0.0) CHECK(wb_done_count_ > 0, "no write-back completed");
   // The toggles must leave the erasure flags above the events alone.
@@ -1510,6 +1657,24 @@ std::vector<Scenario> scenarios(uint32_t seed) {
     s.measure_rate = true;
     add(s);
   }
+  {
+    // Switches between the row layouts in both directions and within each,
+    // every one with rounds of the old format still buffered
+    Scenario s;
+    s.name = "layout switches";
+    s.format = Format{9, true, 3};
+    s.packets = 320;
+    s.p_final = 0.05;
+    s.p_final_pending = 0.3;
+    s.p_release = 0.1;
+    s.p_wb = 0.05;
+    s.switch_list = {Format{13, true, 0},        Format{17, false, 0, true}, Format{7, true, 3},
+                     Format{5, false, 2},        Format{11, true, 0},        Format{9, false, 1}};
+    s.switch_list_every = 40;
+    s.switch_release_hold = 60;
+    s.reread = true;
+    add(s);
+  }
   return list;
 }
 
@@ -1520,7 +1685,12 @@ int main(int argc, char** argv) {
   const uint32_t seed = seed_argument(argc, argv);
   int total_failures = 0;
   const std::vector<Scenario> list = scenarios(seed);
+  // +scenario=TEXT runs only the scenarios whose name holds TEXT
+  std::string only;
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], "+scenario=", 10) == 0) only = argv[i] + 10;
   for (const Scenario& sc : list) {
+    if (!only.empty() && sc.name.find(only) == std::string::npos) continue;
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
     auto top = std::make_unique<Vkuf_ingest_path>(context.get());

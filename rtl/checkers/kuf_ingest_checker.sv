@@ -3,6 +3,7 @@
 `include "kuf_defs.vh"
 
 module kuf_ingest_checker #(
+    parameter MAX_DISTANCE = `KUF_MAX_DISTANCE,
     parameter MAX_WINDOW   = `KUF_MAX_WINDOW,
     parameter USED_W       = 7,
     parameter SLOT_INDEX_W = 6,
@@ -22,6 +23,8 @@ module kuf_ingest_checker #(
     input logic                                        epoch_open,
     input logic                                        pend_valid,
     input logic                                        pend_format,
+    input logic [                     `KUF_DIST_W-1:0] pend_distance,
+    input logic [                     `KUF_DIST_W-1:0] fmt_distance,
     input logic                                        epoch_free,
     input logic [                    `KUF_EPOCH_W-1:0] epoch_next,
     input logic                                        packet_start,
@@ -34,6 +37,9 @@ module kuf_ingest_checker #(
     input logic                                        rnd_valid,
     input logic                                        leak_round,
     input logic                                        eor_mark_valid,
+    input logic                                        rel_valid,
+    input logic [                   `KUF_STREAM_W-1:0] rel_stream,
+    input logic [                    `KUF_LAYER_W-1:0] rel_count,
     input logic                                        drop_overflow,
     input logic                                        drop_framing,
 
@@ -110,6 +116,22 @@ module kuf_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       epoch_open && pend_format |-> run_open_reg == '0);
 
+  // Switch held for buffered rounds alone
+  localparam LARGE_BUILD = (MAX_DISTANCE > `KUF_SMALL_DIST_MAX);
+
+  logic layout_change;
+  logic switch_idle;
+
+  assign layout_change = LARGE_BUILD &&
+      ((pend_distance > `KUF_SMALL_DIST_MAX) != (fmt_distance > `KUF_SMALL_DIST_MAX));
+  assign switch_idle = run_open_reg == '0 && epoch_free && !hold_full_reg && !write_full_reg &&
+      !rnd_valid && !eor_mark_valid;
+
+  c_layout_switch_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready && first_beat && pend_valid && pend_format && switch_idle &&
+      layout_change && used_reg != '0);
+
   // A set without a format change opens at the next accepted first beat and
   // holds no packet: only a full holding stage stops such a beat.
   a_in_place_opens :
@@ -174,6 +196,69 @@ module kuf_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rnd_valid |-> $past(
       write_finish && write_round_reg
   ));
+
+  // Buffer row owners. A row stays live until the releases of its stream pass
+  // the round last written to it, whichever layout wrote it.
+  localparam ROWS = `KUF_SIZE_BUF_ROWS(MAX_WINDOW);
+
+  logic [         ROWS-1:0] row_written_reg;
+  logic [`KUF_STREAM_W-1:0] row_stream_reg   [        ROWS];
+  logic [   `KUF_SEQ_W-1:0] row_seq_reg      [        ROWS];
+  logic [   `KUF_SEQ_W-1:0] accepted_reg     [`KUF_STREAMS];
+  logic [   `KUF_SEQ_W-1:0] released_reg     [`KUF_STREAMS];
+  logic [`KUF_STREAM_W-1:0] hold_owner_reg;
+  logic [   `KUF_SEQ_W-1:0] hold_seq_reg;
+  logic [`KUF_STREAM_W-1:0] writer_owner_reg;
+  logic [   `KUF_SEQ_W-1:0] writer_seq_reg;
+  logic                     row_write;
+
+  assign row_write = bw_valid && bw_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_written_reg <= '0;
+      for (int s = 0; s < `KUF_STREAMS; s++) begin
+        accepted_reg[s] <= '0;
+        released_reg[s] <= '0;
+      end
+    end else begin
+      if (accept) accepted_reg[beat_stream] <= accepted_reg[beat_stream] + 1'b1;
+      if (rel_valid) released_reg[rel_stream] <= released_reg[rel_stream] + `KUF_SEQ_W'(rel_count);
+      if (row_write) row_written_reg[bw_addr] <= 1'b1;
+    end
+  end
+
+  // Sequence numbers through the holding stage and the writer
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      hold_owner_reg <= beat_stream;
+      hold_seq_reg   <= accepted_reg[beat_stream];
+    end
+    if (transfer) begin
+      writer_owner_reg <= hold_owner_reg;
+      writer_seq_reg   <= hold_seq_reg;
+    end
+    if (row_write) begin
+      row_stream_reg[bw_addr] <= writer_owner_reg;
+      row_seq_reg[bw_addr]    <= writer_seq_reg;
+    end
+  end
+
+  // Target row of a write
+  logic        [`KUF_STREAM_W-1:0] target_stream;
+  logic        [   `KUF_SEQ_W-1:0] target_seq;
+  logic signed [   `KUF_SEQ_W-1:0] target_lead;
+  logic                            target_live;
+  logic                            target_own;
+
+  assign target_stream = row_stream_reg[bw_addr];
+  assign target_seq = row_seq_reg[bw_addr];
+  assign target_lead = target_seq - released_reg[target_stream];
+  assign target_live = row_written_reg[bw_addr] && target_lead >= 0;
+  assign target_own = (target_stream == writer_owner_reg) && (target_seq == writer_seq_reg);
+
+  a_row_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> !target_live || target_own);
 
   // Leakage flags. The held flags change only at a round's hand-over and
   // count only while the stream's reference is valid.
@@ -280,6 +365,7 @@ module kuf_ingest_checker #(
 endmodule
 
 bind kuf_ingest kuf_ingest_checker #(
+    .MAX_DISTANCE(MAX_DISTANCE),
     .MAX_WINDOW  (MAX_WINDOW),
     .USED_W      (USED_W),
     .SLOT_INDEX_W(SLOT_INDEX_W),
@@ -298,6 +384,8 @@ bind kuf_ingest kuf_ingest_checker #(
     .epoch_open       (epoch_open),
     .pend_valid       (pend_valid),
     .pend_format      (pend_format),
+    .pend_distance    (pend_distance),
+    .fmt_distance     (fmt_distance),
     .epoch_free       (epoch_free),
     .epoch_next       (epoch_next),
     .packet_start     (packet_start),
@@ -310,6 +398,9 @@ bind kuf_ingest kuf_ingest_checker #(
     .rnd_valid        (rnd_valid),
     .leak_round       (leak_round),
     .eor_mark_valid   (eor_mark_valid),
+    .rel_valid        (rel_valid),
+    .rel_stream       (rel_stream),
+    .rel_count        (rel_count),
     .drop_overflow    (drop_overflow),
     .drop_framing     (drop_framing),
     .first_beat       (first_beat),
