@@ -380,6 +380,10 @@ void Harness::new_model(const kuf::Config& config) {
   service_.clear();
   ended_settings_.clear();
   awaiting_settings_.clear();
+  decodes_ended_ = 0;
+  last_record_end_ = 0;
+  pending_written_ = 0;
+  epochs_full_ = 0;
 }
 
 void Harness::check_watchdog(const char* what) {
@@ -443,6 +447,12 @@ void Harness::drive_inputs() {
       in_beat_ = in_queue_.front();
       in_queue_.pop_front();
       in_valid_ = true;
+      if (in_beat_.first && in_beat_.packet) {
+        in_beat_.packet->offered_cycle = cycle_ + 1;
+        for (int s = 0; s < kuf::kStreams; ++s) {
+          in_beat_.packet->owed_at_offer += model_->pending_records(s);
+        }
+      }
       if (offset_.active && in_beat_.first) note_offset_beat(in_beat_.packet);
     }
   }
@@ -457,6 +467,10 @@ void Harness::drive_inputs() {
   top_->s_axis_tuser = in_valid_ ? in_beat_.user : 0;
 
   // Output ready
+  if (release_at_ != 0 && cycle_ >= release_at_) {
+    hold_ = false;
+    release_at_ = 0;
+  }
   top_->m_axis_tready = hold_ ? 0 : !rng_.chance(backpressure_);
 
   // In reset every channel offers a transfer that must not be taken
@@ -593,6 +607,7 @@ void Harness::tick() {
     sent_.pop_front();
   }
   if (lite_.active && !lite_.write && ar_fire) snapshot_registers();
+  if (in_valid_ && in_beat_.first && model_->epochs_in_use() >= kuf::kEpochs) epochs_full_ = now;
   const Beat beat = in_beat_;
   if (in_fire) {
     note_progress();
@@ -649,6 +664,7 @@ void Harness::tick() {
   if (out_fire) {
     note_progress();
     on_output_beat(out_data, out_last, out_id, out_user);
+    if (out_last) last_record_end_ = now;
   }
   if (lite_.active && lite_.background && lite_.resp_done) lite_.active = false;
   if (!lite_.active && !behind_.empty()) start_behind();
@@ -709,6 +725,15 @@ void Harness::on_first_beat(const PacketRef& packet) {
   if (model_->newest()->number != opened) {
     cover[model_->config().same_format(before) ? "epoch_open" : "format_switch"]++;
   }
+
+  // Distances 9 and below and 11 and above lay out the buffer rows
+  // differently, so a switch between them waits for the buffer to empty
+  const int distance = model_->config().distance;
+  if (model_->newest()->number != opened &&
+      (distance <= kuf::kSmallDistanceMax) != (before.distance <= kuf::kSmallDistanceMax)) {
+    check_layout_hold(*packet, before.distance, distance);
+    if (packet->owed_at_offer > 0) cover["layout_switch_owed"]++;
+  }
   const kuf::Config& set = packet->epoch->config;
   if (packet->fate != Fate::Framing &&
       (set.distance != packet->distance || set.erasure != packet->erasure ||
@@ -721,6 +746,76 @@ void Harness::on_first_beat(const PacketRef& packet) {
                   " at distance " + std::to_string(set.distance) + " (the case wrote a format "
                   "change while its packets were on their way)");
   }
+}
+
+// The rounds before a layout switch leave the buffer 5 to 12 cycles after
+// the end of their last decode, and at the latest 8 cycles after their last
+// record. The beat is taken by then, unless every epoch is still in use, and
+// at once when nothing was buffered.
+void Harness::check_layout_hold(const Packet& packet, int from, int to) {
+  const uint64_t accepted = cycle_;
+
+  // A beat offered before the write took effect waits as a switch only from T + 1
+  const uint64_t offered = std::max(packet.offered_cycle, pending_written_ + 1);
+  std::ostringstream where;
+  where << "first beat of the format switch from distance " << from << " to " << to
+        << " offered in cycle " << offered << " and accepted in cycle " << accepted;
+  if (decodes_.samples == 0) {
+    throw Failure(where.str() + ", but this build has no decode probe, so the buffer hold "
+                  "cannot be checked");
+  }
+  if (!unresolved_.empty()) {
+    throw Failure(where.str() + ", while a packet before it has no known fate, so the rounds "
+                  "it waits for are not known");
+  }
+
+  // Every window of the earlier rounds decoded
+  const size_t windows = model_->window_stats().size();
+  if (decodes_ended_ != windows || decodes_.open) {
+    throw Failure(where.str() + ", when " + std::to_string(decodes_ended_) +
+                  " decodes had ended" + (decodes_.open ? " and one was under way" : "") +
+                  " for the " + std::to_string(windows) + " windows of the rounds before it");
+  }
+
+  // Bounds from the decode end and the last record. The probe samples
+  // before the edge, so its cycle is one below the port count.
+  const bool buffered = windows > 0;
+  const uint64_t end = decodes_.last_end + 1;
+  bool sent = buffered && !out_open_;
+  for (int s = 0; s < kuf::kStreams; ++s) sent = sent && model_->pending_records(s) == 0;
+  uint64_t latest = buffered ? std::max(offered, end + 12) : offered;
+  if (sent) latest = std::min(latest, std::max(offered, last_record_end_ + 8));
+  const bool epoch_held = epochs_full_ >= latest;
+
+  std::ostringstream text;
+  text << "format switch from distance " << from << " to " << to << ": first beat offered in cycle "
+       << offered << " with " << packet.owed_at_offer << " records owed, accepted in cycle "
+       << accepted;
+  if (buffered) {
+    text << ", last decode end " << end << ", last record ";
+    if (sent) {
+      text << last_record_end_;
+    } else {
+      text << "not yet sent";
+    }
+  } else {
+    text << ", no round buffered";
+  }
+  text << ", due by cycle " << latest;
+  if (buffered && accepted < end + 5) {
+    throw Failure(text.str() + ", before the earliest cycle " + std::to_string(end + 5));
+  }
+  if (accepted > latest && !epoch_held) {
+    throw Failure(text.str() + ", too late for the buffer hold");
+  }
+  ++layout_switches_checked;
+  if (epoch_held) {
+    ++layout_switches_epoch_held;
+    text << ", every epoch still in use in cycle " << epochs_full_
+         << " so the upper bound is the epoch rule's and not checked";
+  }
+  std::printf("  %s (layout switch %llu checked)\n", text.str().c_str(),
+              static_cast<unsigned long long>(layout_switches_checked));
 }
 
 void Harness::on_last_beat(const PacketRef& packet) {
@@ -906,6 +1001,7 @@ void Harness::apply_config_write(uint32_t word) {
     }
   }
   last_config_result_ = model_->write_config(config);
+  if (last_config_result_ == kuf::WriteResult::Accepted) pending_written_ = now;
   if (trace_) {
     std::printf("  %llu: CONFIG %s takes effect, %s, %d epochs in use\n",
                 static_cast<unsigned long long>(now), hex(word).c_str(),
@@ -937,6 +1033,7 @@ void Harness::probe_sample(bool rst_n, bool load, bool peel, bool peel_done, int
   if (peel_done) {
     if (decodes_.open && decodes_.peeling) {
       decodes_.end(cycle_);
+      ++decodes_ended_;
       if (decodes_.settings.basis == 0) ++decodes_.x_ends;
       ended_settings_.push_back(decodes_.settings);
     } else {

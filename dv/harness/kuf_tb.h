@@ -129,6 +129,8 @@ struct Packet {
   bool resolved = false;  // pushed to the model or dropped there
   int64_t seq = -1;       // sequence number the model gave the round
   uint64_t longest_stall = 0;
+  uint64_t offered_cycle = 0;  // first beat put on s_axis
+  size_t owed_at_offer = 0;    // records the model still expected then
 };
 using PacketRef = std::shared_ptr<Packet>;
 
@@ -297,7 +299,12 @@ class Harness {
   // Output side
   void set_backpressure(double p) { backpressure_ = p; }
   void set_gaps(double p) { gaps_ = p; }
-  void hold_output(bool hold) { hold_ = hold; }
+  void hold_output(bool hold) {
+    hold_ = hold;
+    release_at_ = 0;
+  }
+  // Releases a held output that many cycles from now, while the case goes on
+  void release_output_after(uint64_t cycles) { release_at_ = cycle_ + cycles; }
   void drain(uint64_t limit);
 
   // Watchdog on a wait with no progress
@@ -312,6 +319,11 @@ class Harness {
   // its decode; fails when one is still waiting
   void check_settings_matched();
   uint64_t settings_checked = 0;
+
+  // Format switches between the row layouts checked against the buffer
+  // hold, and those among them whose upper bound the epoch rule set instead
+  uint64_t layout_switches_checked = 0;
+  uint64_t layout_switches_epoch_held = 0;
 
   kuf::Model& model() { return *model_; }
   void new_model(const kuf::Config& config);
@@ -361,6 +373,7 @@ class Harness {
   void compare_record(const OutRecord& rec);
   void check_reset_outputs();
   void on_first_beat(const PacketRef& packet);
+  void check_layout_hold(const Packet& packet, int from, int to);
   void on_last_beat(const PacketRef& packet);
   void push_packet(const PacketRef& packet);
   void start_write(uint32_t address, uint32_t data, WriteAlign align);
@@ -406,6 +419,7 @@ class Harness {
   // Output monitor
   double backpressure_ = 0.0;
   bool hold_ = false;
+  uint64_t release_at_ = 0;
   bool out_open_ = false;
   OutRecord out_rec_;
 
@@ -481,6 +495,12 @@ class Harness {
   // Records sent, handed to the model three cycles later as the write rule says
   std::deque<std::pair<uint64_t, kuf::Record>> sent_;
   DecodeTrack decodes_;
+
+  // Layout switch hold
+  uint64_t decodes_ended_ = 0;      // since the model started
+  uint64_t last_record_end_ = 0;    // last beat of the newest record sent
+  uint64_t pending_written_ = 0;    // T of the last accepted CONFIG write
+  uint64_t epochs_full_ = 0;        // last cycle a first beat waited with every epoch in use
 
   // Settings of ended decodes, and windows (service order indices) whose
   // first record has left, paired in order as both arrive

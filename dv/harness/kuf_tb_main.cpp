@@ -1827,7 +1827,12 @@ void CaseRunner::execute(const Step& step) {
     tb_->wait_input_idle();
     tb_->hold_output(true);
   } else if (name == "release") {
-    tb_->hold_output(false);
+    // after=N releases N cycles from now, so the steps that follow run against a held output
+    if (step.args.count("after")) {
+      tb_->release_output_after(static_cast<uint64_t>(number(step, "after", 0)));
+    } else {
+      tb_->hold_output(false);
+    }
   } else if (name == "idle") {
     tb_->idle(static_cast<int>(number(step, "cycles", 100)));
   } else if (name == "run") {
@@ -1973,6 +1978,12 @@ int CaseRunner::run() {
   } else {
     std::printf("  %llu windows checked against the basis and weights at their LOAD\n",
                 static_cast<unsigned long long>(tb_->settings_checked));
+  }
+  if (tb_->layout_switches_checked > 0) {
+    std::printf("  %llu format switches between the row layouts checked against the buffer hold, "
+                "%llu of them with the upper bound left to the epoch rule\n",
+                static_cast<unsigned long long>(tb_->layout_switches_checked),
+                static_cast<unsigned long long>(tb_->layout_switches_epoch_held));
   }
   std::printf("PASS %s\n", path_.c_str());
   return 0;

@@ -249,6 +249,16 @@ $(eval $(call harness_full_test,test-top-streams-modes-short,streams_modes_short
 HARNESS_TESTS += $(EPOCH_TESTS) test-top-soak-inplace test-top-streams-modes-short
 TEST_TARGETS += $(EPOCH_TESTS) test-top-soak-inplace test-top-streams-modes-short
 
+# Format switches between the small-code and the large-code row layouts of
+# the buffer while rounds of the old layout are still owed (11 to 9, 9 on two
+# streams behind a held output to 11, and 15 to 5), and switches inside one
+# layout behind a held output
+.PHONY: test-top-layout-switch
+$(eval $(call harness_full_test,test-top-layout-switch,layout_d11_to_d9 layout_d9x2_to_d11 layout_d15_to_d5 layout_same))
+
+HARNESS_TESTS += test-top-layout-switch
+TEST_TARGETS += test-top-layout-switch
+
 # Mixed-mode soak of the whole block. It takes several minutes, so it stays
 # outside CI.
 SOAK_CASES := $(basename $(notdir $(sort $(wildcard $(HARNESS_CASES)/soak_*.txt))))
