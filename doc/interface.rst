@@ -179,7 +179,7 @@ strobed bytes replaced.
    0x034, WORST_CYC, RO, 0, longest decode of one window in cycles
    0x038, WORST_WIN, RO, 0, the WINDOWS count of that window
    0x03C, OBSERVABLES, RO, 0, "bit ``2s`` X-basis and bit ``2s + 1`` Z-basis observable of stream ``s``"
-   0x040, STAGGER, RO, 0, "bits ``6s + 5 : 6s`` stagger ``k`` of stream ``s``'s current run, updated 6 to 35 cycles after the TLAST beat of the run's first round (at most 11 at distance 9 and below)"
+   0x040, STAGGER, RO, 0, "bits ``6s + 5 : 6s`` stagger ``k`` of stream ``s``'s current run, updated 6 to 11 cycles after the TLAST beat of the run's first round at distance 9 and below, 12 to 35 cycles after it above"
    0x044, FRAME_SEL, RW, 0, frame read selection (below)
    0x048, FRAME_DATA, RO, 0, 32 bits of the selected frame
    0x04C, WEIGHTS, RW, 0x22222222, "edge weights staged for the next CONFIG write (below)"
@@ -489,7 +489,7 @@ Meeting requests
    "FRAME_SEL write and FRAME_DATA read in the same cycle", "the order is free"
    "ROUND_PERIOD write during a round", "the order is free; the new period holds from the next round at the latest"
    "dropped final packet and a window of that stream that is already formed", "the formed window is decoded as it was formed and the end mark applies to the next one (this depends on decode time)"
-   "windows of several streams ready in the same cycle", "served round robin, starting after the stream served last. The next window is picked as soon as the sequencer takes the current one, while that one decodes, and a stream whose previous window is still decoding or writing back is passed over. A window that becomes ready after the pick waits one turn"
+   "windows of several streams ready in the same cycle", "served round robin, starting after the stream served last. The next window is picked as soon as the sequencer takes the current one, while that one decodes, and a stream is passed over while its previous window still decodes or still writes back the basis that the next window starts with. A window that becomes ready after the pick cannot displace it, and once the picked window is taken the next pick starts after the stream of that window"
    "format switch while all four epochs are in use", "the switching packet is held (``s_axis_tready`` low) until one is free"
    "format switch between DIST 9 or below and 11 or above while earlier rounds are buffered", "the switching packet is held (``s_axis_tready`` low) until none is buffered, which can be before their last records leave (see ""Configuration epochs"")"
    "output held (``m_axis_tready`` low) while rounds keep arriving", "decoding stops at the commit unit, the buffer fills, and later rounds are dropped for overflow; no record is lost"

@@ -688,8 +688,8 @@ buffered,
 with ``W`` of that round's epoch, which is also the epoch of the run's first
 window, and a ``g`` that is not below this ``W/2`` counts as 0. The round
 counts as buffered after its rows are written, so ``k`` is taken from ``g``
-in one cycle 4 to 33 cycles after the TLAST beat of the run's first round (4
-to 9 at distance 9 and below). The STAGGER register shows it from two cycles
+in one cycle 4 to 9 cycles after the TLAST beat of the run's first round at
+distance 9 and below, and 10 to 33 cycles after it above. The STAGGER register shows it from two cycles
 after that until the next run of the stream takes its own. At distance 9 with
 ``W = 18`` four streams that start together get due slots 2, 2, 2 and 3
 rounds apart, and streams that start at different times keep the slots of the
