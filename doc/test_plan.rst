@@ -27,7 +27,7 @@ Unit tests
    test-array-sweep, tile array, "the full 18 x 8 x 34 array, link slices 0 and 3, seeds 11 and 12, the directed cases and eight random windows per seed at the odd distances 3 to 17 in turn; outside CI because of its two full-size model builds"
    test-peel, peeling engine, "pairs, chains, the 4-cycle 17-10-18-26 and ladders, boundary-rooted clusters, a cluster on both boundaries, one straddling the commit line, parallel boundary edges, a cluster wholly in the buffer region, random grown states, edge backpressure"
    test-commit, commit unit and output, "commit rule, masks through the basis rotation, frames, flips and observables, write-back toggles, first-of-run restart, output backpressure, one beat per cycle over every window with ``m_axis_tready`` held high"
-   test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound"
+   test-ingest, ingest and buffer, "every framing error, overflow with whole-round drops and finals inside them, back-to-back short runs, reset in mid-packet, the buffer slot schedule under full load with write-backs, each within the write-back bound; format switches between the row layouts in both directions and within each with rounds still buffered (d = 9 on four streams, 13, 17 with LEAK, 7, 5, 11, 9), the switching first beat held until the buffer is empty and taken in the cycle it may be, every round's rows read back unchanged before release, and the checker's ``a_row_not_live`` and ``c_layout_switch_wait``"
    test-csr, register block, "every register and field, every refused configuration, W1C and interrupt masking, the epoch table and format switch while another stream drains"
    test-wm, window manager, "window extents, final cut, stagger and due rounds per stream, LOAD held until write-back, round-robin service, and the phase sequence with the tree depths of the full array, a small array and the distance-3 build, against an odd flag that shows the opposite value until ``CMD_DEPTH + CPL_DEPTH + 3`` cycles after each command"
 
@@ -128,6 +128,7 @@ minute.
    test-top-epoch-drain, epoch_drain.txt, "the interface's example: two streams at d = 9, W = 18, basis both, no stagger on stream 0 (ROUND_PERIOD 65535); stream 1 sends its final round and drains under epoch 0 while stream 0 gets W = 10 after round 40 and basis X after round 44, so its window 36 to 53 is decoded as W = 18 in both bases and the next ones as W = 10 in basis X; rounds 300 cycles apart, so that stream 0's 64 round slots never fill"
    test-top-soak-inplace, soak_inplace.txt, "one d = 5 run whose W (34, 4, 8, 2, 12, then 6 and 10 in the next run), basis, noise model and output format change in place 200 cycles after its last round, while its earlier windows may still wait; the first window (W = 34 less the stagger) holds epochs 1 to 4 until round 24, so the code-capacity, W = 2 and W = 12 sets are refused with EPOCH_FULL"
    test-top-streams-modes-short, streams_modes_short.txt, "a shorter form of soak_streams_modes.txt: four streams at d = 9 with run starts 0, 2, 5 and 7 rounds apart, input gaps (p = 0.15) and backpressure (p = 0.3), in-place changes of basis, W (10, 6, 4), noise model and output format written 200 cycles after the last round while other streams drain"
+   test-top-layout-switch, "layout_d11_to_d9.txt, layout_d9x2_to_d11.txt, layout_d15_to_d5.txt, layout_same.txt", "a format switch between d = 9 or below and d = 11 or above whose first packet is offered right after the CONFIG write, while the rounds of the old format are still buffered (specification, Configuration, and interface, Configuration epochs): one stream from a final d = 11, W = 22 window of 12 rounds to d = 9; streams 0 and 1 at d = 9, W = 18 with 16 and 8 rounds behind a held output to d = 11 on stream 0, the output released 3,000 cycles after the write; a final d = 15, W = 30 window of 16 rounds to d = 5. Every record bit-exact and ``layout_switch_owed`` required. layout_same.txt switches within one range behind a held output (d = 11 to 13, then d = 9 to 7 on two streams), and each switching packet must wait less than 64 cycles. In every case, the harness checks the first beat of each switch between the layouts against the hold of the interface (Configuration epochs). By the time it is taken, every window of the earlier rounds must have ended its decode (end cycle D from the decode probe). It must be taken no earlier than D + 5 and no later than D + 12, or the cycle it was offered if later, and no later than 8 cycles after the last beat of their last record, if that has left. A beat offered with no round buffered must be taken at once. A beat counts as offered from the cycle after its CONFIG write at the earliest. When the model has every epoch in use at the latest cycle, the upper bound belongs to the epoch rule and the switch is counted apart. Each switch is logged with its cycles, and the case ends with the count"
    test-top-weights-diagonal, weights_diagonal.txt, "unequal diagonal weights in each basis, bit-exact against the model, which assigns every edge its class by physical orientation (design review case 19)"
    test-top-weights-staging, weights_staging.txt, "CONFIG and WEIGHTS writes with packets between them, every window's basis and weights checked against the model (design review case 20)"
    test-top-weights-extremes, weights_extremes.txt, "every weight 1, then every weight 7"
@@ -299,6 +300,29 @@ harness-fast``) was not run with the epoch rule, so the target runs below
 are those of the RTL before it. The unit targets are owned by their units
 and their state is not recorded here.
 
+The layout-switch cases (test-top-layout-switch) were run with the harness
+and cases of commit 75240f0, once with the ingest unit of commit 4b066e0,
+before the switch waited for an empty buffer, and once as committed. With
+the old ingest, layout_d11_to_d9.txt, layout_d9x2_to_d11.txt and
+layout_d15_to_d5.txt each fail at the first beat of the switch, which is
+taken in the cycle it is offered while the windows of the earlier rounds
+have not been decoded, and layout_same.txt passes. On a copy of the harness
+outside the tree, with that check and the bound checkers turned off, the
+three fail as the old ingest itself fails: layout_d11_to_d9.txt stops on
+the watchdog after 200,000 cycles with none of its 36 records, and the
+other two each get an X mask that differs from the model's. With the bound
+checkers on and the hold check off, each stops first on the ingest
+checker's ``a_row_not_live``. In CI only the hold check is reached. As
+committed, all four pass: the switching packets of the first three are
+taken exactly 5 cycles after the last decode of the earlier rounds, after
+waits of 1,895, 5,521 and 3,210 cycles.
+
+All 140 top-level case runs of the CI targets (51 full-size, 66
+distance-5, 22 distance-3 and the three-slice corner case) were run with
+``+trace`` on commit 4b066e0 and on commit 98d91a3, which differ in the
+ingest unit alone, and gave byte-identical logs, 11,060 first beats,
+19,147 records and 1,310 CONFIG writes at the same cycles.
+
 Soak
 ~~~~
 
@@ -366,7 +390,7 @@ for every expected record.
    expect_status, "overflow, framing, bad_config, epoch_full, pending, busy", "once the input is idle, reads STATUS and checks each named bit against 0 or 1"
    partial, "stream, beats", sends the opening beats of a packet only
    reset, "cycles, after (z_load, x_end), delay", "resets the block in mid-traffic and restarts the model; with ``after`` the reset comes ``delay`` cycles after the probe sees the next Z LOAD command or the end of an X decode"
-   hold / release / idle, cycles, output hold and plain waiting
+   hold / release / idle, "cycles, after", "output hold and plain waiting; ``release after=N`` releases the output N cycles later while the following steps run"
    irq, none, "interrupt masking and W1C"
    check, none, "waits for every record, then compares frames, observables, counters, ACTIVE and PENDING"
    clear_counters, none, "waits for every record, writes CTRL.CLR_COUNTERS, checks that the five counters, WORST_CYC, WORST_WIN, CTRL and, in a case that has turned LEAK on, LEAK_ROUNDS read 0, and counts the model's totals from there on"
@@ -844,6 +868,7 @@ moves.
    drop_framing, a packet dropped for framing
    dropped_final, a dropped packet with the final mark
    format_switch, a set with a format change opened at ingest
+   layout_switch_owed, "a format switch between d = 9 or below and d = 11 or above whose first beat was offered while records of earlier rounds were still owed"
    backpressure, an output beat held by ``m_axis_tready``
    input_gap, an input beat with ``s_axis_tvalid`` low inside a packet
    reset_traffic, a reset while traffic is in flight
