@@ -435,11 +435,7 @@ Packet Bench::make_packet() {
   for (int s = 0; s < count; ++s) {
     // While a format change waits, closed streams stay quiet so that the
     // switch can come.
-    if (pend_valid_ && pend_format_ && !streams_[s].run_open) {
-      bool any_open = false;
-      for (const auto& m : streams_) any_open = any_open || m.run_open;
-      if (any_open) continue;
-    }
+    if (pend_valid_ && pend_format_ && !streams_[s].run_open && !runs_closed()) continue;
     candidates.push_back(s);
   }
   p.stream = candidates[pick(candidates.size())];
@@ -1066,9 +1062,7 @@ void Bench::observe() {
       if (pend_valid_ && !opening) pending_beats_++;
       if (opening && !pend_format_) {
         in_place_opens_++;
-        bool any_open = false;
-        for (const auto& m : streams_) any_open = any_open || m.run_open;
-        if (any_open) in_place_opens_runs_open_++;
+        if (!runs_closed()) in_place_opens_runs_open_++;
       } else if (opening) {
         format_opens_++;
         int into = is_large(beat_format_.distance);
